@@ -1,0 +1,140 @@
+Design review
+=============
+
+The architecture was reviewed before any RTL was written by reviewers who had no part in it and who
+were given only the requirements and the plan. They worked concrete cases through the plan and
+reported the faults they could show. A second reading of the plan later added S1 and S2. Each row
+gives the failing case, its severity, the change made, and the test or run that covers it. The last
+column says whether that test exists in this repository today.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - R1
+     - An FP32 SPGEMM window whose C columns run from 5 to 132 has an extent of 128, which fits a
+       128-block panel, but the panel base rounds down to 0 and column 132 falls into the next row's
+       slots. At W = 1 columns 3 and 2050 collide across the two accumulator halves. C is silently
+       wrong.
+     - serious
+     - The fit test and the split threshold both use max - floor8(min) < P, and every later panel
+       base is rounded down to 8.
+     - SPGEMM cases with window extents of exactly P and P + 1 after rounding (columns 5..132 and
+       7..2054). Generated, not run: SPGEMM is not in this build.
+   * - R2
+     - A fully dense 4,096-square A gives 1,024 blocks (64 KB) per block row. No window size fits the
+       A buffer half, so the window former has no legal choice and hangs.
+     - serious
+     - A one-row window and every panel pass use the A half as a FIFO in k order. The A-fit test
+       applies only to windows of two rows or more.
+     - SPGEMM cases with an A row of 2,000 FP32 blocks and one of 1,000 FP64 blocks, and SYMBOLIC on
+       the same A. Generated, not run.
+   * - R3
+     - An FP64 SPGEMM C row spanning 1,500 blocks. Panels were 2,048 blocks wide, the whole
+       accumulator, so the row overran the half that was draining.
+     - serious
+     - The half capacity H is 2,048 blocks for 4-byte accumulators and 1,024 for FP64. Rows split at
+       H and panels are H wide.
+     - FP64 and FP32 SPGEMM cases with C rows of H - 1, H and 3H + 5 blocks of extent. Generated, not
+       run.
+   * - R4
+     - SPMM BF16 with ncols = 128 and ldc = 128 drained all 128 panel column blocks (512 columns),
+       overwriting later rows and writing past the region. SPMV with n = 5 wrote y elements 5 to 7.
+     - serious
+     - Dense outputs are clipped to the matrix with byte strobes on edge beats. SPMM drains only the
+       column blocks below ceil(ncols/4) and masks padding columns. The +0 padding rule applies to
+       BCSR outputs only.
+     - Top-level SPMV with m = 5 and guard bytes around y (present). SPMM with ncols = 130 and
+       ldc = ncols or ldc > ncols: generated, not run.
+   * - R5
+     - Queue 7 is aborted while queue 2's SPGEMM takes an SLVERR. The kill dropped queue 7's ABORTED
+       records or counted their B responses against queue 2. The record B response of command N also
+       decremented the count of command N + 1.
+     - serious
+     - Records use their own write channel and outstanding counter, exempt from kill and from the
+       per-command B count. A record write error goes to the error register and the error interrupt.
+     - Top-level SLVERR in mid-SPMV while another queue with pending descriptors is aborted, one record
+       per committed descriptor (present). The SPGEMM form is generated, not run.
+   * - R6
+     - Each SpMV A block was written into and read from a single-port staging RAM, 1.5 accesses per
+       cycle, capping a unit at 0.5 blocks per cycle (53% useful beats). A slow context also blocked
+       its unit's in-order channel.
+     - serious
+     - Staging is 32 KB of 1R1W RAM per unit, and A requests are issued only against staging slots
+       already reserved.
+     - SPMV performance test (80% of peak read beats useful).
+   * - R7
+     - Each port's reorder buffer returned one beat per cycle, so four in-order A channels whose heads
+       sit on random ports saturated near 2.6 beats per cycle (68% of peak).
+     - serious
+     - Each port's reorder buffer is four 1R1W banks by beat position, serving up to four clients in
+       one cycle.
+     - SPMV performance test, and the read-engine unit test with four channels whose heads collide on
+       one port.
+   * - R8
+     - CONVERT CSR to BCSR4, FP32, on the SPMV matrix needs 1.02 write beats per nonzero, so one write
+       channel gives 0.976 nonzeros per cycle.
+     - serious
+     - The converter uses two write channels, one per port. FP64 below about 0.4% density cannot reach
+       one nonzero per cycle on two write ports, so the target is measured in FP32 and the FP64 figure
+       is reported beside it.
+     - CONVERT performance test in FP32. Not yet written: CONVERT is not in this build.
+   * - R9
+     - SPGEMM on the banded matrix. Small k-groups at window edges stall the 13-cycle recurrence for
+       about 72 cycles per 16-row window, and B row metadata read per A block saturates the metadata
+       channel, giving about 69 to 74% busy.
+     - serious
+     - B row metadata sits in a k-indexed table read once per distinct k. Windows go up to 32 rows
+       (P = 64), and k-groups over 16 members are split. About 81% is estimated.
+     - SPGEMM performance test (block units at least 70% busy). Not yet written.
+   * - R10
+     - Cyclic reuse of 9 long B rows, each spanning every set. LRU among unpinned ways misses on every
+       access.
+     - moderate
+     - The victim is the unpinned way whose block row appears furthest ahead in the 64-entry
+       lookahead, or not at all, with LRU breaking ties.
+     - B cache unit test with the cyclic 9-row pattern against a next-use reference. Not yet written:
+       the B cache is not in this build.
+   * - R11
+     - A ring is full. Word 0 of a ninth descriptor is dropped, words 1 to 31 land in a slot freed
+       later, and the doorbell commits a mixed descriptor. A doorbell on a full ring overwrote pending
+       entries.
+     - moderate
+     - A dropped window write sets a sticky drop flag. A doorbell returns PSLVERR and commits nothing
+       when the ring is full or the flag is set, and clears the flag.
+     - Command-processor unit test and top-level case filling a ring past full, then freeing a slot,
+       checking that no extra or mixed command runs.
+   * - R12
+     - B's row pointers are malformed only in rows that A never references. The design completes OK
+       while a model checking the whole array reports BAD_ROWPTR.
+     - moderate
+     - B's row pointers and indices are checked only for the rows that A references, and the model
+       checks the same entries.
+     - SPGEMM cases with malformed B rows referenced and not referenced. Generated, not run.
+   * - R13
+     - SpMV x reads. Four random 16-byte reads per cycle on 8 single-port banks load the banks to 91%.
+     - moderate
+     - The gather cache has 16 single-port banks interleaved on x-block address bits.
+     - SPMV performance test.
+   * - S1
+     - A ring is full and the host writes words 0 to 15, which are dropped and set the drop flag. A
+       slot frees, still holding an old descriptor, and words 16 to 31 are accepted. The doorbell is
+       refused and clears the flag. A retried doorbell then committed 16 old and 16 new words, and with
+       all 32 writes dropped it reran the old command.
+     - serious
+     - Each queue keeps a mask of the window words accepted since the last doorbell. A doorbell
+       commits only with all 32 bits set, and every doorbell clears the mask.
+     - Command-processor unit test of the retried doorbell, and the top-level retry case.
+   * - S2
+     - The completion ring had only a base and a size, so the engine could not tell that it was full.
+       With 8 records and a slow consumer the ninth record overwrote the first before it was read.
+     - serious
+     - Each queue has a completion read index written by software. A record slot is reserved before a
+       descriptor is dispatched or aborted, and a queue with a full completion ring is skipped by
+       arbitration.
+     - Command-processor unit test and top-level case with a slow record consumer.
