@@ -1,0 +1,277 @@
+Read engine
+===========
+
+The read engine (``irz_rd_engine``) connects the read clients of the datapath to the four AXI4 read
+ports. Each client is a valid/ready channel that asks for one burst of 1 to 4 beats inside a 256-byte
+granule and receives the beats of its bursts in request order. The engine keeps 128 IDs per port
+(``Cfg.RdIds``) outstanding, puts R beats into a reorder buffer and returns each burst whole once all
+its beats are in. It holds no per-command state other than kill.
+
+The engine is built from three modules:
+
+* ``irz_rd_engine`` instantiates one client stage per client and one port stage per AXI port, and
+  merges error events and the idle flag.
+* ``irz_rd_engine_client`` holds the request queue, the order FIFO and the return path of one client.
+* ``irz_rd_engine_port`` holds the issue arbiter, the ID table, the quota counters, the address RAM and
+  the reorder buffer of one port.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - clock and asynchronous active-low reset
+   * - ``kill_i``
+     - in
+     - level, held by the command processor until ``idle_o`` is high
+   * - ``idle_o``
+     - out
+     - no ID outstanding on any port and no request, burst or beat held
+   * - ``err_valid_o``, ``err_o``
+     - out
+     - one-cycle error event with code READ_ERROR and the AXI address of the burst
+   * - ``req_valid_i``, ``req_ready_o``, ``req_i``
+     - in, out, in
+     - one request channel per client (``irz_rd_req_t``: address, len = beats - 1)
+   * - ``rsp_valid_o``, ``rsp_ready_i``, ``rsp_o``
+     - out, in, out
+     - one return channel per client (``irz_rd_rsp_t``: data, last, err)
+   * - ``axi_req_o``, ``axi_rsp_i``
+     - out, in
+     - AR channel and RREADY, R channel of each port
+
+A request address must be 64-byte aligned, and the burst must end inside its 256-byte granule. The
+port of a request is address bits [9:8].
+
+AXI use
+-------
+
+Every AR carries the fields below. Bits of ARID above the ID range of ``Cfg.RdIds`` are zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ARID
+     - index of a free entry of the port's ID table
+   * - ARLEN
+     - ``len`` of the request (0 to 3)
+   * - ARSIZE
+     - 6 (64 bytes)
+   * - ARBURST
+     - INCR
+   * - ARCACHE
+     - 0011 (normal, non-cacheable, bufferable)
+   * - ARLOCK, ARPROT, ARQOS, ARREGION
+     - 0
+
+RREADY is high in every cycle after the first cycle out of reset, because every R beat already has a
+place in the reorder buffer. ARVALID and RREADY are low while ``rst_ni`` is low, and so are every
+``req_ready_o``, ``rsp_valid_o`` and ``err_valid_o``.
+
+Issue
+-----
+
+Each client stage has a two-entry request queue. Its head goes to the port named by the address. A
+port grants one client per cycle by round robin among the clients whose head targets it, whose order
+FIFO has room and which are below their quota on that port, provided that the port has a free ID and
+its AR register slice can take the request. The granted request takes the ID, its burst fields are
+written into the ID table, its address into the address RAM, and (port, ID, len) is pushed into the
+client's order FIFO. ARVALID follows one cycle later. Each port issues at most one AR per cycle, and
+each client at most one request per cycle, so requests of one client are issued in order. A client
+whose head waits on its quota or on a full port holds back its later requests too.
+
+The free ID is kept in a register, taken from the lowest clear bit of the busy vector. When it is
+used, the next candidate is the lowest clear bit other than the one just taken, so a new ID is ready
+in every cycle.
+
+ID use and quotas
+-----------------
+
+An ID is busy from its AR until the client reads the last beat of the burst out of the reorder buffer,
+so an ID is never reused while the memory owes beats on it or while its data waits in the buffer.
+Each port entry holds busy, discard, done and error flags, the beat count, the burst length and the
+owning client.
+
+Each client may hold at most ``irz_pkg::rd_quota(Cfg, client)`` IDs on each port. The quotas of the
+clients that can be active in one command sum to at most 128 per port at ``IrzDefaultCfg``, so a
+client below its quota always finds a free ID and a client that stalls holds only its own IDs. The
+rounding in ``rd_quota`` (at least 1 per client) makes the sums exceed ``Cfg.RdIds`` at
+``IrzTestCfg``. A client can then wait for a free ID even below its quota until another client
+returns one, which the unit tests exercise on purpose.
+
+Arrivals
+--------
+
+An R beat is registered first. Its position in the burst is the ID's beat count, and the beat is
+written into the reorder bank of that position at the ID's address. The burst is done when the beat
+count reaches the length or RLAST arrives. The following are protocol errors of the memory:
+
+* a beat whose ID is not busy;
+* a beat for a burst that is already done;
+* RLAST on a beat other than the last, or missing on the last.
+
+Each is caught by an assertion. A burst that meets one is marked with an error like DECERR. A beat for
+an ID that is not busy is dropped and reported with address 0.
+
+Reorder buffer
+--------------
+
+Each port has 128 entries of 4 beats of 64 bytes, placed in four ``irz_ram_1r1w`` banks by beat
+position. Each bank has its own round-robin arbiter over the clients, so one port returns beats to up
+to four clients in one cycle. When several clients wait on bursts of one port, the first cycle serves
+one of them from bank 0, the next serves it from bank 1 and another client from bank 0, and from then
+on they stream one beat apart.
+
+Return order
+------------
+
+Each client returns its bursts in request order and the beats of a burst in address order, at up to
+one beat per cycle. Bursts of different clients are independent. A client takes the head of its order
+FIFO into a current-burst register and looks up the burst's done flag there. It starts a burst only
+when all its beats have arrived, so ``rsp_o.err`` is known before the first beat leaves and is set on
+every beat of a burst that had any SLVERR, DECERR or protocol error. ``rsp_o.last`` marks the last
+beat of each burst. A bank read is issued only against a free place in the client's three-entry
+output FIFO, which covers the one-cycle RAM read and a full-rate stream. Back-to-back bursts of one
+client stream without a gap.
+
+Errors
+------
+
+The first SLVERR or DECERR beat of a burst raises an error event on its port. The burst's address is
+read from the address RAM and the event leaves on ``err_valid_o`` two cycles after the beat. When
+events of several ports meet in one cycle, the lowest port is reported and the others are dropped.
+The command processor keeps only the first event of a command. Errors on bursts that are being
+discarded are not reported.
+
+Kill
+----
+
+While ``kill_i`` is high, no request is accepted and no AR is issued. In the first cycle of kill:
+
+* every request queue, order FIFO, current burst and output FIFO is flushed;
+* every busy ID is marked for discard, and those whose bursts are already complete are freed;
+* every quota count is cleared.
+
+A discarded ID is freed when its last beat arrives, and its data is not written. ARs already in a
+port's register slice still leave, because ARVALID cannot be withdrawn. ``idle_o`` rises 2 cycles
+after the R handshake of the last beat owed and stays low while any ID is busy. The command processor
+must hold ``kill_i`` until ``idle_o`` is high. An assumption in ``irz_rd_engine`` checks this.
+
+Idle
+----
+
+``idle_o`` is high exactly when no ID is busy on any port, no R beat or error event is in the port
+pipeline, and no client holds a request, an order entry, a current burst, a bank read or an output
+beat. It is a function of registered state only, so it is also high whenever nothing is outstanding
+outside a kill.
+
+Throughput
+----------
+
+A port sustains one R beat per cycle against 300 cycles of latency plus up to 100 of jitter, because
+its 128 IDs of 4 beats cover 512 cycles. This holds when the memory returns a ready burst within the
+stated bound. A memory that serves ready bursts in random order lets some bursts wait far past 400
+cycles, and their IDs and the in-order return of their clients then hold the window. With such a
+memory model the rate test measured 0.90 beats per cycle per port. The testbench memory now serves
+the oldest ready burst three times in four and a random one otherwise, and the test measures 1.00.
+
+Model check
+-----------
+
+``dv/model_check/rd_engine.m`` is a Murphi model of the messages between the clients, the ID tables
+and the memory, at the smallest size where requests collide: 2 ports, 2 clients, 2 IDs per port and a
+quota of 1 ID per client per port, with bursts of 1 or 2 beats. The memory returns any owed beat of
+any ID at any time, so IDs reorder and bursts interleave. A client can return a beat at any time,
+which covers every backpressure. Kill can rise in any state and falls only when the engine is idle.
+A beat for an ID that is not outstanding, a beat past the end of a burst and an RLAST that does not
+match the count are errors. Data is modelled as a tag of client and request number, so the return
+check covers data and order together.
+
+The invariants checked in every state are:
+
+* the memory owes beats only on IDs that are busy and not done;
+* every busy ID that is not discarded sits exactly once in the order FIFO of its owner;
+* every order FIFO entry names a busy, kept ID of that client;
+* each quota count equals the number of kept IDs of that client on that port;
+* during kill every busy ID is marked for discard;
+* a discarded ID is still owed beats by the memory.
+
+Deadlock is checked as a state with no enabled rule. The run explored 1,241,545 states in 199
+seconds on 2 threads and found no error. It leaves out error responses (they only set a flag and do
+not change ownership or order), the per-bank arbitration, the lowest-free-ID choice (the model takes
+any free ID) and the cycle timing.
+
+The model settled these decisions:
+
+* Kill must not free an ID whose burst is still owed by the memory. With kill freeing every ID at
+  once, the trace request, issue, kill reaches a state where the memory still owes beats on a free ID,
+  which a new issue would reuse.
+* Kill must free at once the IDs whose bursts are complete. If they are only marked for discard, the
+  trace request, issue, R beat (last), kill leaves an ID that waits for a beat that never comes, and
+  the engine never becomes idle.
+* Quota counts are cleared by kill and discarded IDs do not return quota, so each count always equals
+  the kept IDs of its client.
+
+Each counterexample has a directed unit test (``rd_kill_before_data`` and ``rd_kill_with_held_data``).
+``make model`` runs the model.
+
+Verification
+------------
+
+The unit testbench in ``dv/unit/rd_engine`` drives all 19 clients against an AXI memory model per
+port with 300 cycles of latency, up to 100 of jitter, ID reordering, R interleaving, ARREADY and R
+stalls, and SLVERR and DECERR injection. Data is a function of the beat address, so every beat is
+checked on its own. The error pattern is a function of the burst address, so each client knows which
+bursts must carry ``err``. The memory model checks that no ID is issued twice while outstanding and
+that every AR has the fields above. The testbench checks order and data per client, that nothing is
+lost or duplicated, that every burst is returned to the memory before ``idle_o``, that ``idle_o``
+rises within 2 cycles of the last R handshake after a kill, and that every valid and ready output is
+low in reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Configuration
+     - Purpose
+   * - ``rd_random_basic``
+     - IrzTestCfg
+     - random requests on every client, random backpressure
+   * - ``rd_random_backpressure``
+     - IrzTestCfg
+     - ARREADY stalls, R gaps, slow clients
+   * - ``rd_random_errors``
+     - IrzTestCfg
+     - SLVERR and DECERR on 5% of bursts
+   * - ``rd_in_order_memory``
+     - IrzTestCfg
+     - memory without interleaving or jitter, 20-cycle latency
+   * - ``rd_short_latency_full_rate``
+     - IrzTestCfg
+     - latency of 1 to 4 cycles, no backpressure
+   * - ``rd_kill_random``, ``rd_kill_errors_backpressure``
+     - IrzTestCfg
+     - kills with responses outstanding, with errors and slow clients
+   * - ``rd_reset_mid_traffic``
+     - IrzTestCfg
+     - reset under traffic, requests held across reset
+   * - ``rd_kill_before_data``, ``rd_kill_with_held_data``
+     - IrzTestCfg
+     - kill before any beat returns, and kill with complete bursts held by backpressure
+   * - ``rd_collide_one_port``
+     - IrzTestCfg
+     - four channels whose oldest bursts sit on one port must stream together
+   * - ``rd_rate_default_cfg``
+     - IrzDefaultCfg
+     - one beat per cycle per port over 10,000 cycles, checked at 0.98 or more
+   * - ``rd_random_default_cfg``
+     - IrzDefaultCfg
+     - random traffic with errors and one kill at full size
