@@ -1,0 +1,256 @@
+Write engine
+============
+
+The write engine (irz_wr_engine) carries every memory write of the block. It takes data bursts from the
+datapath clients and completion records from the command processor, checks each data burst against the
+output regions of the running command, and issues the bursts on the two AXI4 write ports. A data burst
+that would strobe a byte outside its region is never issued.
+
+The engine is built from one ingress (irz_wr_engine_ingress) and one port pipeline
+(irz_wr_engine_port) per write port, and a small record and error block in irz_wr_engine. Sizes and AXI
+attributes are localparams of irz_wr_engine_pkg.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - clk_i, rst_ni
+     - in
+     - logic
+     - clock, asynchronous active-low reset
+   * - cmd_start_i, cmd_i
+     - in
+     - logic, irz_cmd_t
+     - command start and the dispatched command; only ``cmd_i.region`` is used
+   * - kill_i
+     - in
+     - logic
+     - level, stops the command (see `Kill`_)
+   * - idle_o
+     - out
+     - logic
+     - no data burst is in the pipeline, buffered, waiting for its AW or waiting for its B. It does
+       not fall on ``cmd_start_i``, only when a first beat is accepted.
+   * - err_valid_o, err_o
+     - out
+     - logic, irz_err_t
+     - one-cycle error event with status and address
+   * - beat_valid_i, beat_ready_o, beat_i
+     - in, out, in
+     - NumClients streams of irz_wr_beat_t
+     - client bursts
+   * - rec_valid_i, rec_ready_o, rec_i
+     - in, out, in
+     - irz_rec_req_t
+     - completion records
+   * - rec_done_o, rec_err_o
+     - out
+     - logic
+     - one pulse per record at its B response, rec_err_o with it on SLVERR or DECERR
+   * - rec_idle_o
+     - out
+     - logic
+     - no record is waiting for its B response or its rec_done_o pulse
+   * - axi_req_o, axi_rsp_i
+     - out, in
+     - axi_req_t, axi_rsp_t [Cfg.NumWrPorts]
+     - AXI4 write masters (AW, W, B)
+
+Client bursts
+-------------
+
+A burst is 1 to 4 beats of 64 bytes inside one 256-byte granule. Address, length and region are taken
+from the first beat and ignored on the others. Data and strobes are taken from every beat. The first
+beat address must be 64-byte aligned, and ``last`` must be set on beat ``len`` exactly. A client holds
+``beat_valid_i`` and the beat stable until it is accepted, except while ``kill_i`` is high.
+
+The port is address bit 8. Each port arbitrates round robin among the clients whose next burst targets
+it and the record channel, one burst per grant. Once a port has taken the first beat of a burst it
+takes only that client's beats until the last one, so beats of different bursts never interleave on
+one port. A client in the middle of a burst is not seen by the other port. A client can stream
+back-to-back bursts with no idle cycle between them, and each port takes one beat per cycle.
+
+Region check
+------------
+
+Every data beat is checked on its own strobes. The lowest and highest strobed byte of the beat are found
+with two priority encoders and compared with the base and limit of the burst's region (``limit`` is the
+last byte). Because a region is one contiguous range, a beat is inside exactly when both bytes are inside,
+whatever the strobe pattern. The clients' strobes need not be contiguous. A beat with no strobe set
+writes nothing and passes when the region is valid.
+
+A burst is out of bounds when any of its beats is outside, its region index is 3 or names an invalid
+region, or its first beat address and length cross a 256-byte granule. Beats are staged until the last
+beat of the burst has been checked. Only then is the burst committed, its AW queued and its W beats
+released, so a burst is dropped whole and no AW is issued for it. The drop is reported with
+StatusBounds and the burst address when its last beat is checked.
+
+Records are not region-checked. The command processor computes their addresses from its own
+completion-ring registers.
+
+Pipeline
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+   * - t
+     - arbitration, beat accepted
+   * - t + 1
+     - region check
+   * - t + 2
+     - beat written to the staging buffer, and on the last beat the burst is committed or dropped
+   * - t + 3
+     - earliest AWVALID and earliest staging buffer read
+   * - t + 4
+     - earliest WVALID
+
+Each port stages beats in a 32-beat irz_ram_1r1w (BeatBufDepth). Its word is padded to 598 bits
+(StageWordW), so that it maps to thirteen 32x46 register-file macros. A write pointer, a commit pointer
+and a read pointer track it. Only committed beats are read, and a dropped burst returns the write pointer to
+the commit pointer. Room is reserved when a beat is accepted, counting the beats in the two stages, so
+the pipeline itself never stalls. W data leaves through a 3-entry queue, AW through an 8-entry queue
+(AwQueueDepth).
+
+W beats of a committed burst can be presented before its AW is accepted, which AXI4 allows. The engine
+never waits for AWREADY before WVALID, so it works with a slave that waits for WVALID before AWREADY.
+
+AXI usage
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - AWID
+     - 0 on both ports
+   * - AWLEN
+     - 0 to 3
+   * - AWSIZE
+     - 6 (64 bytes), AWADDR 64-byte aligned
+   * - AWBURST
+     - INCR
+   * - AWCACHE
+     - 0011
+   * - AWLOCK, AWPROT, AWQOS, AWREGION
+     - 0
+   * - WSTRB
+     - the client's strobes, or 32 bytes for a record
+
+With one ID per port, B responses return in AW order. Each port keeps the address and kind (data or
+record) of every committed burst in an irz_fifo_ram of Cfg.WrOutstanding entries, and pops it on each
+B response. An entry is padded to 64 bits, so the default configuration uses one 128x64 register-file
+macro per port. BREADY is high whenever that queue holds a burst, so every B response is accepted at once.
+
+A port admits a new burst only while fewer than Cfg.WrOutstanding bursts (data and records together)
+are between acceptance and their B response, and fewer than AwQueueDepth are between acceptance and
+their AW handshake. With the default configuration and 4-beat bursts a port sustains one beat per
+cycle against a B latency of up to about 500 cycles. Single-beat bursts reach 128 bursts per B latency.
+
+Records
+-------
+
+A record is one beat. Its AWADDR is the record address rounded down to 64 bytes, the 32 record bytes are
+placed in the half selected by address bit 5, and only that half is strobed. Records arbitrate with
+the clients on the port of their address bit 8. Up to RecOutstanding (16) records can be in flight.
+
+``rec_done_o`` pulses once per record in the order the records were accepted, one cycle after the
+record's B response at the earliest, and ``rec_err_o`` is high with the pulse when the response was
+SLVERR or DECERR. A record's B response never changes ``idle_o`` or the data burst counts. Records are
+accepted and completed while ``kill_i`` is high.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Status
+     - Cause
+     - Address
+   * - StatusBounds
+     - a data burst is out of bounds (see `Region check`_)
+     - AWADDR the burst would have had (first beat address)
+   * - StatusWriteError
+     - SLVERR or DECERR on a data burst
+     - AWADDR of the burst
+
+``err_valid_o`` is registered and pulses for one cycle per event. When events meet in one cycle only
+one is reported, port 0 before port 1 and a bounds error before a write error on the same port. The
+engine keeps working after an error until the command processor kills the command.
+
+Kill
+----
+
+While ``kill_i`` is high every ``beat_ready_o`` is low. A burst whose last beat had been accepted
+before the kill is finished normally. It is written when it passed the check, and its B response is
+collected. A burst that was only partly accepted is discarded. Its staged beats are dropped and no AW
+is issued for it, and no error is reported for it. ``idle_o`` rises once every committed data burst
+has its B response. No per-command RAM state needs clearing, because the staging buffer is emptied by
+its pointers.
+
+Reset
+-----
+
+While ``rst_ni`` is low every valid and ready output is low. The client and record readies stay low for
+one more cycle after reset, because they are formed from the inputs. Bursts outstanding at reset are
+abandoned.
+
+Verification
+------------
+
+The testbench (``dv/unit/wr_engine``) runs the engine with IrzDefaultCfg or IrzTestCfg (``+cfg=test``).
+Five clients send random bursts into three random regions with unaligned bases and limits, with full,
+contiguous, scattered and empty strobe patterns, and burst fields randomized on the beats that do not
+carry them. Some bursts leave their region by one byte at either edge, name region 3 or an invalid
+region, lie outside every region or cross a granule. A record source sends records throughout,
+including during kill.
+
+Each port has its own AXI write memory with random AWREADY and WREADY stalls, an option to hold WREADY
+until an AW has arrived, B latency of 300 cycles plus up to 100 cycles of jitter, and SLVERR and DECERR
+injection. The memory checks every AW against the bursts the clients completed (address, length, data
+under strobe, exact strobes, WLAST) and checks that every strobed byte is inside the region. At the end
+the memory image is compared byte for byte with the image expected from the accepted bursts and
+records, so bytes around every region must be unwritten. Error events, ``rec_done_o`` order and
+``rec_err_o``, ``idle_o`` against the bursts open in the memory and ``rec_idle_o`` are checked every
+cycle, and idle must follow every kill within 40,000 cycles. A watchdog ends a run after 3,000,000
+cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Content
+   * - wr_smoke
+     - short random traffic
+   * - wr_random_stalls, wr_random_stalls_heavy
+     - AW and W stalls, client gaps, records
+   * - wr_w_waits_for_aw
+     - WREADY only after an AW has arrived
+   * - wr_bounds, wr_bounds_stalls
+     - out-of-bounds bursts, drop and report, kill after the error
+   * - wr_bresp_errors
+     - SLVERR and DECERR on data and records
+   * - wr_kill_outstanding, wr_kill_records
+     - kills with bursts open and bursts cut, records during kill
+   * - wr_reset_midtraffic
+     - reset with bursts and records in flight
+   * - wr_mixed
+     - every source of error and stall together
+   * - wr_throughput_burst4
+     - 4-beat bursts, no stalls, 300-cycle B latency, at least 0.98 beats per cycle per port
+   * - wr_throughput_single_beat
+     - 1-beat bursts, 20-cycle B latency, at least 0.98 AW per cycle per port
+   * - wr_testcfg_random, wr_testcfg_outstanding, wr_testcfg_errors_kill
+     - IrzTestCfg (16 bursts outstanding per port) with stalls, errors, kills and resets
+
+Both throughput tests measured 1.000 beats per cycle on each port.
