@@ -131,7 +131,9 @@ PREADY is low and ``irq_o`` is low. No transfer is accepted in that time. An APB
 in the first cycle after reset waits with PREADY low and then completes normally, and sees the reset
 values of the register map. Transactions outstanding on AXI when reset is asserted are abandoned. The
 memory system must be reset with the block. Reset clears every queue (no pending descriptor, word mask
-0, drop flag 0), so stale contents of the descriptor RAM are never used.
+0, drop flag 0), so stale contents of the descriptor RAM are never used. Descriptors committed before
+a reset are discarded without a record, and a record whose write was outstanding at reset may or may
+not have reached memory.
 
 Register map
 ------------
@@ -220,7 +222,7 @@ Offsets are relative to the queue's block.
      - Q_WEIGHT
      - RW
      - 1
-     - [3:0] weight, 1 to 15 consecutive commands per turn. A write of 0 is refused.
+     - [3:0] weight, 1 to 15 consecutive commands per turn. A write whose bits [3:0] are 0 is refused.
    * - 0x08
      - Q_STATUS
      - RO
@@ -300,7 +302,7 @@ stated, in these cases:
 * the address is unmapped, or PADDR[1:0] is not 0;
 * a write has PSTRB other than 0xF;
 * a write to a read-only register;
-* a Q_WEIGHT write of 0;
+* a Q_WEIGHT write whose bits [3:0] are 0;
 * a window write while the ring holds 8 pending descriptors (the write is dropped and the drop flag is set);
 * a doorbell that is refused (see `Committing a descriptor`_);
 * a write to Q_CPL_BASE_LO, Q_CPL_BASE_HI or Q_CPL_SIZE while the queue is enabled, halted or aborting,
@@ -716,7 +718,8 @@ For BAD_ROWPTR the offending entry is entry 0 when it is not 0, entry i+1 when i
 and the last entry when it differs from the nnz. For BAD_COLIDX it is the index that is out of range
 or not above its predecessor in the row. Row pointers and column indices are checked as they are
 read. A's row pointers and indices are read whole. B's are checked only for the rows that A
-references. When a command meets several errors, the status and address of one of them are reported,
+references. For a referenced B row K, entries K and K+1 of B's row pointers are checked (entry 0
+against 0, entry kb against B nnzb, and entry K+1 against entry K), together with the row's indices. When a command meets several errors, the status and address of one of them are reported,
 and which one is free. After any status other than OK and OVERFLOW, the contents of the command's
 output regions are undefined, but nothing outside them has been written.
 
