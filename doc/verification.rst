@@ -1,0 +1,311 @@
+Verification
+============
+
+The top-level testbench (``irz_tb``) places ``irz_spgemm_top`` with ``IrzDefaultCfg`` between
+behavioral models of everything outside the block: an APB4 host, four AXI4 read memories, two AXI4
+write memories and an interrupt sink. One sparse memory is shared by every port. A test is a case
+directory of three text files (``mem.txt``, ``script.txt`` and ``expect.txt``). Expected values come
+from the Python reference model, or are written by hand from the interface specification for the
+directed cases, and never from the design.
+
+Testbench structure
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``dv/tb/irz_tb.sv``
+     - clock, reset window, the block, the models, the reset and completion-bound monitors
+   * - ``dv/tb/irz_tb_host.sv``
+     - APB4 host, script runner, record poller, expectation checks, watchdog, interrupt sink
+   * - ``dv/tb/irz_tb_axi_rd.sv``
+     - AXI4 read memory for one read port, with its protocol assertions
+   * - ``dv/tb/irz_tb_axi_wr.sv``
+     - AXI4 write memory for one write port, with its protocol assertions
+   * - ``dv/tb/irz_tb_pkg.sv``
+     - shared memory, error injection tables, ring table, settings, text parsing, random generator
+   * - ``dv/tb/irz_tb.vlt``
+     - lint waivers of the testbench
+   * - ``dv/tb/files.f``
+     - file list, design list first
+
+The clock has no timescale of its own, and all figures below are in clock cycles. Every random
+choice comes from a per-model xorshift generator seeded from ``+seed``, so a run repeats exactly from
+its seed and its Verilator seed.
+
+Models
+------
+
+Shared memory
+~~~~~~~~~~~~~
+
+The memory is an associative array of 64-byte beats keyed by beat address. ``mem.txt`` loads it at
+time 0, and beats that were never written read as zero. Writes apply WSTRB byte by byte when the W
+beat is accepted. Read data is taken when the R beat is presented, so a read that is overtaken by a
+write to the same beat returns the new data. Memory contents survive a reset.
+
+Read memory
+~~~~~~~~~~~
+
+Each read port accepts a burst when ARREADY is high and schedules it for a random cycle between the
+latency and the latency plus the jitter. Every cycle one due burst is picked at random for the next R
+beat, so bursts of different IDs complete out of order and their beats interleave. Bursts of one ID
+are served in order. RLAST marks the last beat of each burst. ARREADY and RVALID are dropped at random
+with the stall probability. A beat whose address is listed by ``rd_err`` or ``rd_decerr`` returns
+SLVERR or DECERR, and each such beat uses up one count of the entry.
+
+Write memory
+~~~~~~~~~~~~
+
+Each write port accepts AW bursts and matches W beats to them in AW order. WREADY is only raised
+while an accepted AW still waits for beats, which AXI4 allows. A burst is answered on B after the
+write latency plus a random jitter, and due responses of different IDs are returned in random order.
+AWREADY, WREADY and BVALID are dropped at random with the stall probability. A burst that touches a
+beat listed by ``wr_err`` receives SLVERR. Its data is still written, so a record that received an
+error can be read back by the host.
+
+An AW whose address falls in a completion ring that the host programmed is taken as a record write.
+The record checks and the completion bound rely on this, so a case must not place data inside a ring.
+
+Host
+~~~~
+
+The host drives APB4 with PPROT 0, PSTRB 0xF on writes and 0 on reads. It runs ``script.txt`` line by
+line, and an access can start in the first cycle after a reset. A second process polls Q_CPL_WRITE of
+every queue whose ring holds at least two records. For each new slot it reads the record from memory,
+checks it against ``expect.txt`` and finally writes Q_CPL_READ. The script has priority on the bus.
+The host never clears IRQ_STATUS by itself.
+
+.. list-table:: Script actions
+   :header-rows: 1
+
+   * - Action
+     - Behavior
+   * - ``cpl q base size``
+     - writes Q_CPL_BASE_LO, Q_CPL_BASE_HI and Q_CPL_SIZE, each expecting OKAY
+   * - ``weight q w``
+     - writes Q_WEIGHT and expects PSLVERR for 0, OKAY for 1 to 15 and either above 15
+   * - ``irqen mask``
+     - writes IRQ_ENABLE
+   * - ``post q w0 .. w31``
+     - writes the 32 window words in order and the doorbell, each expecting OKAY
+   * - ``post_expect_err q w0 .. w31``
+     - same, window responses unchecked, the doorbell must return PSLVERR
+   * - ``enable q``, ``disable q``
+     - writes Q_ENABLE
+   * - ``abort q``, ``resume q``
+     - writes Q_CONTROL bit 0 or bit 1
+   * - ``wait_records q n``
+     - waits until n records of queue q were consumed since the start of the case
+   * - ``wait_idle``
+     - polls STATUS and every Q_STATUS until nothing is busy or pending
+   * - ``delay n``
+     - waits n cycles
+   * - ``rd_err addr [n]``, ``rd_decerr addr [n]``
+     - the next n reads of the beat (all when n is absent) return SLVERR or DECERR
+   * - ``wr_err addr [n]``
+     - the next n write bursts touching the beat receive SLVERR
+   * - ``apb_write addr data err [strb]``
+     - one write with the expected PSLVERR, PSTRB 0xF unless given
+   * - ``apb_read addr data mask err``
+     - one read with the expected PSLVERR and data under the mask
+   * - ``reset n``
+     - holds ``rst_ni`` low for n cycles while the host owns the bus
+   * - ``perf_begin name``, ``perf_end name beats target``
+     - prints ``PERF`` with the cycles between the two lines and fails below the target ratio
+   * - ``irq_expect v``
+     - checks ``irq_o``
+
+Writes accepted by ``apb_write`` update the host's view of IRQ_ENABLE, IRQ_STATUS, the completion
+ring registers and the doorbell count, so rings can also be programmed with raw writes. A reset
+forgets every ring, the interrupt model and the descriptor sequence numbers, while the record count
+of each queue keeps running from the start of the case.
+
+Interrupt sink
+~~~~~~~~~~~~~~
+
+The sink counts rising edges of ``irq_o``. The host keeps a lower bound of IRQ_STATUS: a consumed
+record sets its queue bit when the descriptor asked for an interrupt or the status is not OK, and
+bit 16 for the error statuses or an error response on the record itself. A bit is not modelled when
+the script cleared IRQ_STATUS within four cycles of the record's B response.
+
+Checks
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Where
+   * - every record against ``expect.txt`` under its masks, in arrival order per queue
+     - host, at consumption
+   * - no record beyond ``records_total``, and every expected record seen by the end
+     - host
+   * - every ``mem`` line of ``expect.txt``, bytes under the mask, after the script and a drain
+     - host, at the end
+   * - PSLVERR and read data of every scripted access
+     - host
+   * - PREADY low for at most 16 cycles per access once out of the reset window
+     - host
+   * - Q_CPL_WRITE below the ring size
+     - host
+   * - ``irq_o`` high while a modelled IRQ_STATUS bit is enabled, low while IRQ_ENABLE is 0
+     - host
+   * - while ``rst_ni`` is low and for two cycles after, every valid and ready output, PREADY and
+       ``irq_o`` low
+     - ``irz_tb``
+   * - record AWVALID within 4,096 cycles of the last data R or B handshake, not counting cycles in
+       which a write port stalls AW or W
+     - ``irz_tb``
+   * - no record AW while a data write waits for its B response
+     - ``irz_tb``
+   * - AR and AW held stable while stalled, W held stable while stalled
+     - memory models
+   * - AxLEN at most 3, AxSIZE 6, INCR, 64-byte aligned, no 256-byte crossing
+     - memory models
+   * - AxCACHE 0011 and AxPROT, AxQOS, AxREGION, AxLOCK 0
+     - memory models
+   * - read port equal to ARADDR[9:8], write port equal to AWADDR[8]
+     - memory models
+   * - no ARID reused while outstanding on its port
+     - read memory
+   * - WLAST on the last beat of each burst, W beats in AW order
+     - write memory
+   * - a record is one beat with 32 strobed bytes
+     - write memory
+   * - RREADY and BREADY high out of the reset window
+     - memory models
+   * - no action open longer than the action limit, no run longer than the cycle limit
+     - host watchdog
+
+The first failure stops the run with ``$fatal`` after a short report: the case name, the seed, the
+cycle and the script line, then the first wrong record (queue, index, field, expected, got and mask)
+or the first wrong beat (address, first wrong byte, expected, got and mask). A run that passes ends
+with ``PASS`` as its last line.
+
+The completion bound is checked when a record appears. A command that made no data access is not
+measured, because its dispatch cannot be seen at the ports. A record that never appears is caught by
+the watchdog of the action that waits for it.
+
+Running
+-------
+
+.. code-block:: sh
+
+   verilator --binary --timing --assert -Wall -Wno-fatal --x-initial unique --x-assign unique \
+     -j 2 --top-module irz_tb -Mdir build/tb -o Vtb rtl/lint/verilator.vlt -f dv/tb/files.f
+   build/tb/Vtb +verilator+rand+reset+2 +verilator+seed+101 \
+     +case=dv/tests/cases/reg_reset +seed=101
+
+Each line of ``dv/tests/top_tests.txt`` is a test name followed by its plusargs. The memory and
+watchdog settings are plusargs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Plusarg
+     - Default
+     - Meaning
+   * - ``+case=dir``
+     - required
+     - case directory, its last path element names the case
+   * - ``+seed=n``
+     - 1
+     - seed of every model
+   * - ``+rd_latency=n``, ``+rd_jitter=n``
+     - 300, 100
+     - read latency and its added random range
+   * - ``+rd_stall=p``
+     - 10
+     - percent of cycles with ARREADY or RVALID held low
+   * - ``+rd_interleave=0``
+     - 1
+     - finish each burst before starting another
+   * - ``+wr_latency=n``, ``+wr_jitter=n``
+     - 40, 40
+     - B latency after the last W beat and its added random range
+   * - ``+wr_stall=p``
+     - 10
+     - percent of cycles with AWREADY, WREADY or BVALID held low
+   * - ``+completion_bound=n``
+     - 4096
+     - record bound
+   * - ``+reset_cycles=n``
+     - 16
+     - length of the reset at the start
+   * - ``+poll_gap=n``
+     - 8
+     - cycles between two record polls
+   * - ``+drain=n``
+     - 2000
+     - cycles between the end of the script and the final checks
+   * - ``+action_limit=n``, ``+cycle_limit=n``
+     - 400000, 20000000
+     - watchdog limits
+
+The performance targets of the requirements are stated for a memory with latency and jitter but
+without stalls, so performance tests run with ``+rd_stall=0 +wr_stall=0``.
+
+Test plan
+---------
+
+Directed cases written from the interface specification sit in ``dv/tests/cases``. Cases generated
+by the reference model are written to ``build/cases`` at test time. Both are listed in
+``dv/tests/top_tests.txt``.
+
+.. list-table:: Directed cases
+   :header-rows: 1
+
+   * - Case
+     - Contents
+   * - ``reg_reset``
+     - reset values of the global registers and of queues 0, 7 and 15, again after a second reset
+       that follows register writes, with the first access in the first cycle after reset
+   * - ``apb_errors``
+     - unmapped and misaligned addresses, writes to read-only registers, partial PSTRB, weight 0,
+       ring registers while enabled, Q_CPL_SIZE and Q_CPL_READ limits, a refused doorbell, a full
+       ring with the drop flag and a refused retry
+   * - ``bad_descriptor``
+     - BAD_DESCRIPTOR records for an unknown opcode, commands absent from the build and a zero
+       dimension, halt and resume, ERR_STATUS kept and cleared, IRQ_STATUS and ``irq_o``, the
+       phase of a ring of two, and abort of eight pending descriptors in ring order
+
+.. list-table:: Cover points per feature
+   :header-rows: 1
+
+   * - Feature
+     - Cover points
+   * - register file
+     - every register read at reset, every PSLVERR cause, W1C of IRQ_STATUS, ERR_CLEAR, access in
+       the first cycle after reset
+   * - descriptor rings
+     - commit with all words, refused doorbell with missing words, drop flag, full ring, doorbell
+       while aborting, slot reuse after dispatch
+   * - arbitration
+     - weights 1 and 15, weight change while pending, disable while running, ring-full skip
+   * - completion ring
+     - ring of 2, wrap with phase change, size 65536, full ring stalls dispatch, record error
+   * - abort
+     - abort of a running command, of pending descriptors, of a halted queue, abort and resume
+       written together, abort racing the end of a command
+   * - errors
+     - READ_ERROR by SLVERR and by DECERR, WRITE_ERROR, BAD_ROWPTR each cause, BAD_COLIDX range and
+       order, BAD_DESCRIPTOR each cause, SLVERR in mid-command while another queue is aborted
+   * - SPMV
+     - each type, beta zero of either sign, beta nonzero, empty rows, no blocks, edge blocks, long
+       rows, indices near 2^31, special values and cancellation to zero
+   * - SPMM, SPGEMM, SYMBOLIC, CONVERT, DOT, AXPY
+     - each type, edge blocks, multi-panel rows, OVERFLOW with a short cap, dropped zero blocks
+   * - AXI
+     - reordering and interleaving, stalls on every channel, 128 outstanding IDs on a port,
+       4-beat bursts at each granule offset
+   * - reset
+     - reset in mid-traffic on both directions, reset while records are in flight, access right
+       after reset
+   * - performance
+     - SPMV FP32 8,192 square at 0.5%, SPGEMM banded 4,096 square, CONVERT CSR to BCSR4
+
+Cover points are read from the cases that exercise them. The testbench has no covergroups yet, so
+the list is not measured by the coverage target.

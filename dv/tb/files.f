@@ -1,0 +1,7 @@
+-f rtl/irz_spgemm.f
+dv/tb/irz_tb.vlt
+dv/tb/irz_tb_pkg.sv
+dv/tb/irz_tb_axi_rd.sv
+dv/tb/irz_tb_axi_wr.sv
+dv/tb/irz_tb_host.sv
+dv/tb/irz_tb.sv
