@@ -1,0 +1,35 @@
+module irz_rst_sync (
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no
+);
+
+  logic [1:0] sync_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sync_q <= '0;
+    end else begin
+      sync_q <= {sync_q[0], 1'b1};
+    end
+  end
+
+  assign rst_no = sync_q[1];
+
+`ifndef SYNTHESIS
+  property p_low_in_reset;
+    @(posedge clk_i) !rst_ni |-> !rst_no;
+  endproperty
+  assert property (p_low_in_reset);
+
+  property p_two_cycle_release;
+    @(posedge clk_i) $rose(
+        rst_no
+    ) |-> $past(
+        rst_ni
+    );
+  endproperty
+  assert property (p_two_cycle_release);
+`endif
+
+endmodule
