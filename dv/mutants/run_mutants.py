@@ -1,0 +1,120 @@
+#!/usr/bin/env python3
+"""Apply each row of mutants.tsv to a copy of the repository and run its catching test.
+
+Rows of the units listed in units.txt are run. A mutant is killed when its test fails (a
+failing assertion, a mismatch or the testbench watchdog). A build error, a simulator crash,
+a time-out or a line that no longer holds the old text is not a kill and fails the run, as
+does a survivor without a waiver reason. Copies live in build/mutants/<id>/.
+"""
+
+import argparse
+import concurrent.futures
+import json
+import os
+import shutil
+import subprocess
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.dirname(os.path.dirname(HERE))
+COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "waiver"]
+SKIP = {"build", ".git", ".venv", "__pycache__"}
+
+
+def read_table(path):
+    rows = []
+    with open(path) as handle:
+        for number, line in enumerate(handle):
+            line = line.rstrip("\n")
+            if number == 0 or not line.strip():
+                continue
+            fields = line.split("\t")
+            fields += [""] * (len(COLUMNS) - len(fields))
+            rows.append(dict(zip(COLUMNS, fields)))
+    return rows
+
+
+def read_units(path):
+    if not os.path.exists(path):
+        return []
+    with open(path) as handle:
+        return [line.split("#", 1)[0].strip() for line in handle
+                if line.split("#", 1)[0].strip()]
+
+
+def apply(row, copy):
+    path = os.path.join(copy, row["file"])
+    if not os.path.exists(path):
+        return "file is gone"
+    with open(path) as handle:
+        lines = handle.readlines()
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return "line is gone"
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+    return ""
+
+
+def run_row(row):
+    copy = os.path.join(ROOT, "build", "mutants", row["id"])
+    if os.path.exists(copy):
+        shutil.rmtree(copy)
+    shutil.copytree(ROOT, copy, ignore=lambda _, names: [n for n in names if n in SKIP])
+    problem = apply(row, copy)
+    if problem:
+        return "error", problem
+    results = os.path.join(copy, "build", "results.json")
+    env = dict(os.environ, TEST_JOBS="1")
+    with open(os.path.join(copy, "build-run.log"), "w") as log:
+        subprocess.run([sys.executable, os.path.join(copy, "dv", "run_tests.py"), "--root", copy,
+                        "--test", row["test"], "--results", results],
+                       cwd=copy, stdout=log, stderr=subprocess.STDOUT, env=env)
+    if not os.path.exists(results):
+        return "error", "runner gave no result"
+    with open(results) as handle:
+        status = json.load(handle).get(row["test"], "missing")
+    if status == "fail":
+        return "killed", ""
+    if status == "pass":
+        return "survived", ""
+    return "error", status
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--table", default=os.path.join(HERE, "mutants.tsv"))
+    parser.add_argument("--units", default=os.path.join(HERE, "units.txt"))
+    parser.add_argument("--id", action="append", default=[], help="run only these rows")
+    args = parser.parse_args()
+
+    units = read_units(args.units)
+    rows = [row for row in read_table(args.table) if row["unit"] in units]
+    if args.id:
+        rows = [row for row in rows if row["id"] in args.id]
+    jobs = int(os.environ.get("TEST_JOBS", "2"))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        outcomes = list(pool.map(run_row, rows))
+
+    passed = failed = 0
+    for row, (outcome, detail) in zip(rows, outcomes):
+        if outcome == "killed":
+            passed += 1
+            verdict = "PASS"
+        elif outcome == "survived" and row["waiver"]:
+            passed += 1
+            verdict = "PASS"
+            detail = "waived: " + row["waiver"]
+        else:
+            failed += 1
+            verdict = "FAIL"
+        print("%-5s %-8s %-12s %-8s %s:%s %s %s" % (verdict, row["id"], row["unit"], outcome,
+                                                row["file"], row["line"], row["test"], detail))
+    print("%d passed, %d failed" % (passed, failed))
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,271 @@
+#!/usr/bin/env python3
+"""Build and run the unit and top-level testbenches.
+
+Every dv/unit/<name>/ holds files.f and tests.txt, and its top module is <name>_tb. The
+top-level testbench is dv/tb/files.f with top module irz_tb and its tests in
+dv/tests/top_tests.txt. A test line is '<name> <plusargs...>'. A test passes when the
+simulation exits 0 and the last non-empty line of its output, not counting Verilator's own
+'- ...' trailer lines, contains PASS. Tests named in dv/tests/known_failing.txt are run and
+reported, and do not fail the run.
+
+Environment: TEST_JOBS (parallel tests, default 2 or make's -j), TEST_TIMEOUT (seconds per
+test, default 900), BUILD_TIMEOUT (seconds per build, default 1800).
+"""
+
+import argparse
+import concurrent.futures
+import json
+import os
+import re
+import shlex
+import subprocess
+import sys
+import time
+
+VERILATOR_FLAGS = [
+    "--binary", "--timing", "--assert", "-Wall", "--x-initial", "unique", "--x-assign",
+    "unique", "--hierarchical", "-Wno-fatal", "-j", "2", "-CFLAGS", "-O1"
+]
+
+
+def jobs_from_env():
+    if os.environ.get("TEST_JOBS"):
+        return max(1, int(os.environ["TEST_JOBS"]))
+    match = re.search(r"(?:^|\s)-j\s*(\d+)", os.environ.get("MAKEFLAGS", ""))
+    return int(match.group(1)) if match else 2
+
+
+def expand_filelist(root, path, seen, out):
+    """Flatten a .f list (nested -f, +incdir+, +define+), dropping repeated files."""
+    with open(os.path.join(root, path)) as handle:
+        tokens = []
+        for line in handle:
+            line = re.split(r"//|#", line, maxsplit=1)[0]
+            tokens += line.split()
+    index = 0
+    while index < len(tokens):
+        token = tokens[index]
+        if token in ("-f", "-F"):
+            expand_filelist(root, tokens[index + 1], seen, out)
+            index += 2
+            continue
+        if token.startswith("+incdir+"):
+            for directory in token[len("+incdir+"):].split("+"):
+                if directory:
+                    out.append("+incdir+" + os.path.join(root, directory))
+        elif token.startswith("+define+") or token.startswith("-"):
+            out.append(token)
+        else:
+            full = os.path.normpath(os.path.join(root, token))
+            if full not in seen:
+                seen.add(full)
+                out.append(full)
+        index += 1
+    return out
+
+
+def read_tests(path):
+    tests = []
+    if not os.path.exists(path):
+        return tests
+    with open(path) as handle:
+        for line in handle:
+            line = line.split("#", 1)[0].strip()
+            if line:
+                fields = shlex.split(line)
+                tests.append((fields[0], fields[1:]))
+    return tests
+
+
+def read_known_failing(root):
+    known = {}
+    path = os.path.join(root, "dv", "tests", "known_failing.txt")
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                line = line.strip()
+                if line and not line.startswith("#"):
+                    name, _, reason = line.partition(" ")
+                    known[name] = reason.strip()
+    return known
+
+
+def benches(root, build_root):
+    """(bench name, top module, file list, tests file, build dir) for every testbench."""
+    found = []
+    unit_root = os.path.join(root, "dv", "unit")
+    if os.path.isdir(unit_root):
+        for name in sorted(os.listdir(unit_root)):
+            directory = os.path.join("dv", "unit", name)
+            if os.path.isdir(os.path.join(root, directory)):
+                found.append((name, name + "_tb", os.path.join(directory, "files.f"),
+                              os.path.join(directory, "tests.txt"),
+                              os.path.join(build_root, "unit-" + name)))
+    top_tests = os.path.join("dv", "tests", "top_tests.txt")
+    if os.path.exists(os.path.join(root, top_tests)):
+        found.append(("top", "irz_tb", os.path.join("dv", "tb", "files.f"), top_tests,
+                      os.path.join(build_root, "top")))
+    return found
+
+
+def build(root, bench):
+    name, top, filelist, _, build_dir = bench
+    os.makedirs(build_dir, exist_ok=True)
+    log_path = os.path.join(build_dir, "build.log")
+    for needed in (filelist, "rtl/common.f"):
+        if not os.path.exists(os.path.join(root, needed)):
+            with open(log_path, "w") as log:
+                log.write("missing %s\n" % needed)
+            return False
+    files = []
+    seen = set()
+    expand_filelist(root, "rtl/common.f", seen, files)
+    expand_filelist(root, filelist, seen, files)
+    waivers = [
+        os.path.join(root, path)
+        for path in ("rtl/lint/verilator.vlt", "dv/lint/tb.vlt")
+        if os.path.exists(os.path.join(root, path))
+    ]
+    command = (["verilator"] + VERILATOR_FLAGS +
+               ["--top-module", top, "-Mdir", build_dir, "-o", "V" + top] + waivers + files)
+    timeout = int(os.environ.get("BUILD_TIMEOUT", "1800"))
+    with open(log_path, "w") as log:
+        log.write(" ".join(shlex.quote(part) for part in command) + "\n")
+        log.flush()
+        try:
+            result = subprocess.run(command, cwd=root, stdout=log, stderr=subprocess.STDOUT,
+                                    timeout=timeout)
+        except subprocess.TimeoutExpired:
+            log.write("build timed out after %d s\n" % timeout)
+            return False
+    return result.returncode == 0
+
+
+def last_line(text):
+    for line in reversed(text.splitlines()):
+        if line.strip() and not line.startswith("- "):
+            return line
+    return ""
+
+
+def run_test(root, bench, test):
+    _, top, _, _, build_dir = bench
+    name, plusargs = test
+    seed = "1"
+    for arg in plusargs:
+        if arg.startswith("+seed="):
+            seed = arg[len("+seed="):]
+    command = [os.path.join(os.path.abspath(build_dir), "V" + top),
+               "+verilator+rand+reset+2", "+verilator+seed+" + seed] + plusargs
+    log_dir = os.path.join(build_dir, "logs")
+    os.makedirs(log_dir, exist_ok=True)
+    log_path = os.path.join(log_dir, name + ".log")
+    timeout = int(os.environ.get("TEST_TIMEOUT", "900"))
+    start = time.time()
+    try:
+        result = subprocess.run(command, cwd=root, stdout=subprocess.PIPE,
+                                stderr=subprocess.STDOUT, timeout=timeout)
+        output = result.stdout.decode(errors="replace")
+        if result.returncode < 0:
+            status = "crash"
+        elif result.returncode == 0 and "PASS" in last_line(output):
+            status = "pass"
+        else:
+            status = "fail"
+    except subprocess.TimeoutExpired as expired:
+        output = (expired.stdout or b"").decode(errors="replace")
+        output += "\ntimed out after %d s\n" % timeout
+        status = "timeout"
+    with open(log_path, "w") as log:
+        log.write(" ".join(shlex.quote(part) for part in command) + "\n" + output)
+    return status, time.time() - start, log_path
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__,
+                                     formatter_class=argparse.RawDescriptionHelpFormatter)
+    parser.add_argument("--unit", help="run only dv/unit/UNIT (or 'top')")
+    parser.add_argument("--test", action="append", default=[],
+                        help="run only the named test (repeatable)")
+    parser.add_argument("--root", default=".", help="repository root (default .)")
+    parser.add_argument("--build-root", help="build folder (default ROOT/build)")
+    parser.add_argument("--results", help="write per-test results as JSON")
+    parser.add_argument("--list-files", nargs="+", metavar="LIST",
+                        help="print the flattened source files of these .f lists and exit")
+    args = parser.parse_args()
+
+    root = os.path.abspath(args.root)
+    if args.list_files:
+        files = []
+        seen = set()
+        for filelist in args.list_files:
+            expand_filelist(root, filelist, seen, files)
+        print(" ".join(files))
+        return 0
+    build_root = os.path.abspath(args.build_root or os.path.join(root, "build"))
+    known = read_known_failing(root)
+    selected = []
+    for bench in benches(root, build_root):
+        if args.unit and bench[0] != args.unit:
+            continue
+        tests = read_tests(os.path.join(root, bench[3]))
+        if args.test:
+            tests = [test for test in tests if test[0] in args.test]
+        if args.unit or tests:
+            selected.append((bench, tests))
+    if args.unit and not selected:
+        print("no testbench named %s" % args.unit)
+        print("0 passed, 1 failed")
+        return 1
+    missing = set(args.test) - {t[0] for _, tests in selected for t in tests}
+
+    results = {}
+    jobs = jobs_from_env()
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        built = dict(zip([b[0] for b, _ in selected],
+                         pool.map(lambda item: build(root, item[0]), selected)))
+        futures = {}
+        for bench, tests in selected:
+            if not tests:
+                results[bench[0] + ":(none)"] = ("missing", 0.0, bench[3])
+                print("FAIL        %-40s no tests in %s" % (bench[0], bench[3]))
+                continue
+            for test in tests:
+                if not built[bench[0]]:
+                    results[test[0]] = ("build_error", 0.0, os.path.join(bench[4], "build.log"))
+                    continue
+                futures[pool.submit(run_test, root, bench, test)] = test[0]
+        for future in concurrent.futures.as_completed(futures):
+            results[futures[future]] = future.result()
+    for name in sorted(missing):
+        results[name] = ("missing", 0.0, "")
+
+    passed = failed = known_failing = 0
+    for name in [t[0] for _, tests in selected for t in tests] + sorted(missing):
+        status, seconds, log_path = results[name]
+        if name in known and status != "pass":
+            known_failing += 1
+            print("KNOWN-FAIL  %-40s %-11s %6.1f s  %s" % (name, status, seconds, known[name]))
+        elif status == "pass":
+            passed += 1
+            print("PASS        %-40s %6.1f s" % (name, seconds))
+        else:
+            failed += 1
+            print("FAIL        %-40s %-11s %6.1f s  %s" %
+                  (name, status, seconds, os.path.relpath(log_path, root) if log_path else ""))
+    failed += sum(1 for key in results if key.endswith(":(none)"))
+    if args.results:
+        with open(args.results, "w") as handle:
+            json.dump({name: value[0] for name, value in results.items()}, handle, indent=1)
+    for bench, tests in selected:
+        os.makedirs(bench[4], exist_ok=True)
+        with open(os.path.join(bench[4], "results.json"), "w") as handle:
+            json.dump({t[0]: results[t[0]][0] for t in tests if t[0] in results}, handle, indent=1)
+    if known_failing:
+        print("%d known failing" % known_failing)
+    print("%d passed, %d failed" % (passed, failed))
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

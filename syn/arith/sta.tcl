@@ -1,0 +1,9 @@
+foreach lib $::env(LIB_FILES) {
+  read_liberty $lib
+}
+read_verilog $::env(NETLIST)
+link_design $::env(DESIGN_NAME)
+read_sdc $::env(SDC_FILE)
+report_checks -path_delay max -group_path_count 3 -format full_clock_expanded -digits 1
+report_worst_slack -max -digits 1
+report_tns -digits 1

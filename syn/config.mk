@@ -1,0 +1,28 @@
+# called by make synth with IRZ_TOP, IRZ_VERILOG_FILES and IRZ_ROOT set
+export PLATFORM = asap7
+export DESIGN_NAME = $(IRZ_TOP)
+export DESIGN_NICKNAME = $(IRZ_TOP)
+export VERILOG_FILES = $(IRZ_VERILOG_FILES)
+export SDC_FILE = $(IRZ_ROOT)/syn/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export VERILOG_DEFINES = -DIRZ_MACROS
+
+# macros used by the ram wrappers
+IRZ_MACRO_NAMES = fakeram7_256x256 fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 \
+                  fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach m,$(IRZ_MACRO_NAMES),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(IRZ_MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+
+# timing at the slow corner, hold also checked at the fast one
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+export ADDER_MAP_FILE :=

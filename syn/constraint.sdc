@@ -1,0 +1,18 @@
+set clk_name core_clock
+set clk_port_name clk_i
+set clk_period 2780
+
+# port budgets in ps
+set input_delay_max 560
+set input_delay_min 20
+set output_delay_max 560
+set output_delay_min 20
+
+set clk_port [get_ports $clk_port_name]
+create_clock -name $clk_name -period $clk_period $clk_port
+
+set data_inputs [delete_from_list [all_inputs] $clk_port]
+set_input_delay -max $input_delay_max -clock $clk_name $data_inputs
+set_input_delay -min $input_delay_min -clock $clk_name $data_inputs
+set_output_delay -max $output_delay_max -clock $clk_name [all_outputs]
+set_output_delay -min $output_delay_min -clock $clk_name [all_outputs]
