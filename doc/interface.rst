@@ -166,7 +166,7 @@ Global registers
      - STATUS
      - RO
      - 0
-     - [0] busy (a command is dispatched and its record not yet issued), [7:4] its queue, [15:8] its opcode
+     - [0] busy (a command is dispatched and its record not yet issued; pending descriptors that complete as ABORTED do not set it), [7:4] its queue, [15:8] its opcode
    * - 0x010
      - IRQ_STATUS
      - W1C
@@ -347,7 +347,9 @@ Queue state
    * - ENABLED
      - Q_ENABLE is 1 and the queue is neither halted nor aborting.
    * - HALTED
-     - a command of the queue completed with a status other than OK. Pending descriptors wait.
+     - a record of the queue with a status other than OK or ABORTED was issued. The halt is set when
+       the record is issued, so no further descriptor of the queue is dispatched after it. Pending
+       descriptors wait.
    * - ABORTING
      - an abort is in progress
 
@@ -359,8 +361,10 @@ Abort
 ~~~~~
 
 Writing Q_CONTROL bit 0 puts the queue into ABORTING. When both bits are written together, the abort
-takes effect and the resume is ignored. If a command of the queue is running and its record has not
-been issued yet, the command is killed and completes as ABORTED. Then every pending descriptor of the
+takes effect and the resume is ignored. A descriptor counts as running from its dispatch until its
+record is issued. If a command of the queue is running and its record has not been issued yet, the
+command is killed and completes as ABORTED. If the abort finds it still being checked, it completes as
+ABORTED without starting. Then every pending descriptor of the
 queue completes as ABORTED, in ring order, without being run and without any memory access other than
 its record. The queue then leaves ABORTING, its halt is cleared, and it is ENABLED or DISABLED by
 Q_ENABLE. Commands of other queues are not affected, other than waiting while the aborted command drains.
@@ -376,7 +380,8 @@ queue by weighted round robin. It keeps a pointer p to the last queue served and
 p is still eligible and c is below its weight, p is served again and c increments. Otherwise the first
 eligible queue after p in circular order (p+1, p+2, ..., p) is served, p moves to it and c becomes 1.
 After reset p is 15 and c is exhausted, so the first search starts at queue 0. A weight change takes
-effect at the next decision. Pending aborts are processed before the next dispatch.
+effect at the next decision. Pending aborts whose queue has a free completion slot are processed
+before the next dispatch. An abort that waits for ring room does not hold up the other queues.
 
 A dispatched descriptor is checked first (see `Descriptor check`_). A bad descriptor completes as
 BAD_DESCRIPTOR with no memory access other than its record. The next command starts once the previous
@@ -397,7 +402,9 @@ has size - 1 - ((W - R) mod size) free slots. A descriptor is dispatched, or com
 when its queue has a free slot, which it keeps until its record is written. A queue whose ring is full
 is skipped by arbitration, and an abort waits in ABORTING until slots free up. A ring smaller than 2
 never has a free slot. Writing Q_CPL_BASE_LO, Q_CPL_BASE_HI or Q_CPL_SIZE resets Q_CPL_WRITE and
-Q_CPL_READ to 0 and the phase to 1.
+Q_CPL_READ to 0 and the phase to 1. An abort of a queue that has pending descriptors and a completion
+ring smaller than 2 stays in ABORTING until reset, because the ring registers cannot be written while
+the queue is aborting.
 
 Each record carries a phase bit. It is 1 for the first pass through the ring, 0 for the second, and
 so on, so software can also find new records without reading Q_CPL_WRITE.
@@ -656,8 +663,8 @@ A record is 32 bytes, written as one 64-byte beat with 32 strobed bytes.
 
 Unused bits are 0. Count is the number of C blocks written or required (SPGEMM), structural C blocks
 (SYMBOLIC), and blocks or CSR nonzeros written or required (CONVERT). It is 0 for other commands and
-for every status other than OK and OVERFLOW. Result holds the DOT result (see `DOT`_) and is 0
-otherwise. The error address is that of the error (see `Status codes`_) and 0 for OK, OVERFLOW,
+for every status other than OK and OVERFLOW. Result holds the DOT result (see `DOT`_) for OK and
+OVERFLOW and is 0 otherwise. The error address is that of the error (see `Status codes`_) and 0 for OK, OVERFLOW,
 ABORTED and BAD_DESCRIPTOR.
 
 The invalid and overflow flags are sticky over the command. Invalid is raised by an operation with a
@@ -731,7 +738,8 @@ errors are the statuses BAD_DESCRIPTOR, READ_ERROR, WRITE_ERROR, BOUNDS, BAD_ROW
 captured at the record's B response, and code 9 (RECORD_ERROR), captured when a record write receives
 SLVERR or DECERR, with the record's address. Each of these also sets IRQ_STATUS bit 16, whether or not
 ERR_STATUS already held an error. A record that received an error response still advances
-Q_CPL_WRITE, and it does not set the queue's completion bit.
+Q_CPL_WRITE, and it does not set the queue's completion bit. When a record with an error status also
+receives an error response, ERR_STATUS keeps the command's error, not RECORD_ERROR.
 
 Memory formats
 --------------
@@ -908,6 +916,10 @@ Ordering
        their B responses
    * - DOT with x and y on the same array
      - allowed, both are only read
+   * - ERR_CLEAR write and an error capture in the same cycle
+     - the new error is kept
+   * - IRQ_STATUS write-one-to-clear and a set of the same bit in the same cycle
+     - the bit stays set
 
 Kill, drain and the completion bound
 ------------------------------------
