@@ -166,7 +166,7 @@ Global registers
      - STATUS
      - RO
      - 0
-     - [0] busy (a command is dispatched and its record not yet issued; pending descriptors that complete as ABORTED do not set it), [7:4] its queue, [15:8] its opcode
+     - [0] busy, high while a dispatched command has not issued its record (aborted pending descriptors never set it), [7:4] its queue, [15:8] its opcode
    * - 0x010
      - IRQ_STATUS
      - W1C

@@ -1,0 +1,301 @@
+Command processor
+=================
+
+The command processor (``irz_cmd_proc``) holds the APB register file and the 16 descriptor rings,
+picks the next descriptor by weighted round robin, checks it, starts the datapath, waits for the
+datapath to drain and hands one completion record per committed descriptor to the write engine. It
+runs one descriptor at a time. The behaviour seen at the APB port, in the records and at
+``irq_o`` is defined in the interface specification. This page describes how the block is built.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``irz_cmd_apb``
+     - APB transfer sequence, address decode, global registers (interrupts, error register), read
+       multiplexer, read-modify-write of window words into the descriptor RAM
+   * - ``irz_cmd_queue``
+     - one queue (16 instances): enable, weight, halt, abort, word mask, drop flag, head, tail,
+       sequence counter, completion ring pointers and reservations
+   * - ``irz_cmd_seq``
+     - dispatch sequence: arbitration (``irz_wrr_arb``), descriptor fetch, check hand-off, start,
+       run, kill and record hand-off
+   * - ``irz_cmd_check``
+     - five-stage descriptor check and output region table
+   * - ``irz_cmd_record``
+     - record address and layout, record channel, queue of issued records waiting for their B
+       response
+   * - ``irz_cmd_pkg``
+     - sizes, state encodings and the record payloads
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``apb_req_i``, ``apb_rsp_o``
+     - in, out
+     - APB4 slave of the block
+   * - ``irq_o``
+     - out
+     - registered OR of IRQ_STATUS and IRQ_ENABLE
+   * - ``cmd_start_o``
+     - out
+     - one-cycle pulse when a checked descriptor starts
+   * - ``cmd_o``
+     - out
+     - descriptor, queue, sequence number, mb, kb, nb and region table, stable from
+       ``cmd_start_o`` until the record is issued
+   * - ``kill_o``
+     - out
+     - level, from the first error event or abort until ``units_idle_i`` is seen
+   * - ``units_idle_i``
+     - in
+     - AND of the idle outputs of every unit
+   * - ``err_valid_i``, ``err_i``
+     - in
+     - error events of the units; the first kills the command and the lowest index wins a tie
+   * - ``flag_invalid_i``, ``flag_overflow_i``, ``count_i``, ``result_i``, ``cap_overflow_i``
+     - in
+     - command results, sampled when the command is seen idle
+   * - ``rec_valid_o``, ``rec_ready_i``, ``rec_o``
+     - out, in, out
+     - record write to the write engine's record channel
+   * - ``rec_done_i``, ``rec_err_i``
+     - in
+     - B response of a record, in issue order
+
+Parameters are ``Cfg``, the APB types, ``NumErrSources`` (4) and ``OpcodeMask``, in which bit n
+set means that opcode n is present in the build. The register map fixes 16 queues of 8 slots, and
+elaboration stops if ``Cfg`` asks for other numbers.
+
+Descriptor RAM
+--------------
+
+The rings are one 16 KB ``irz_ram_sp`` of 512 rows by 256 bits, so a descriptor is four rows. The
+row address is queue (4 bits), slot (3 bits) and row (2 bits), and word w of a descriptor sits in
+row w/8 at bits 32 (w mod 8). The RAM has no write mask, so a window write reads the row in the
+execute cycle of the APB transfer and writes the merged row in the next cycle. The APB port has
+priority on the RAM and the descriptor fetch waits for free cycles.
+
+A slot that is being fetched can never be written. The head is advanced only after the last row of
+the descriptor has been read, and the window writes the tail slot, which equals the head only when
+the ring is empty (nothing to fetch) or full (window writes are dropped).
+
+APB timing
+----------
+
+An access is captured in the first cycle of its access phase, decoded in the next cycle and
+executed in the third. Register accesses complete with PREADY in the fourth cycle of the access
+phase and window writes in the fifth. Every side effect of an access, including a doorbell and the
+PSLVERR decision, happens in its execute cycle. PSLVERR cases that depend only on the address, the
+strobes and the access direction are decoded in ``irz_cmd_apb``. Cases that depend on queue state
+are decided in the queue's own ``irz_cmd_queue``.
+
+Queue state
+-----------
+
+Head and tail are 4-bit pointers (slot index and wrap), so the pending count is their difference.
+The sequence number of the oldest pending descriptor is Q_SEQ minus the pending count, so no
+sequence number is stored per slot. The word mask has one bit per window word and is cleared by
+every doorbell, together with the drop flag. A doorbell commits only with a full mask, a clear drop
+flag, fewer than 8 pending descriptors and no abort in progress.
+
+Each queue counts its reservations (``inflight_q``): descriptors that were chosen for dispatch or
+for an aborted record and whose record has no B response yet. The count rises when the sequencer
+chooses the queue and falls at the B response. The completion ring has room when
+
+    ((Q_CPL_WRITE - Q_CPL_READ) mod size) + reservations + 1 < size
+
+which is computed without a modulo because both pointers are below the size. The result is
+registered (``ring_free_q``), so it lags the pointers by one cycle. Two decisions of the sequencer
+are always more than two cycles apart, so a reservation is always seen by the next decision.
+
+Record slots are taken from a second pointer (``issue_slot_q`` and its phase), which advances when
+a record is issued. Q_CPL_WRITE advances at the B response and is the register that software reads.
+Both pointers are reset with Q_CPL_READ when the ring is programmed, which is only allowed with no
+reservation.
+
+Dispatch sequence
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Action
+   * - ``SeqIdle``
+     - choose an aborting queue with a pending descriptor and ring room (lowest index first), or
+       else the arbiter's grant; reserve a record slot
+   * - ``SeqFetch``
+     - read four rows (one for an aborted descriptor), then advance the head
+   * - ``SeqCheck``
+     - wait for the check; an abort or a bad descriptor goes to the record without a start
+   * - ``SeqRun``
+     - ``cmd_start_o`` in the first cycle; wait at least two cycles, then for ``units_idle_i``
+   * - ``SeqKill``
+     - ``kill_o`` high until ``units_idle_i`` is seen, at least two cycles after the start
+   * - ``SeqRecord``
+     - hand the record to ``irz_cmd_record`` and wait until it is issued
+
+The state of a queue is a level, so an abort that arrives at any time before the record is built
+turns the running descriptor into ABORTED. An abort seen during the fetch or the check completes
+the descriptor without a start. The first error event wins over a later abort and the other way
+round. A record that is already offered on the record channel keeps its status.
+
+The queue's halt flag is set when a record with a status other than OK or ABORTED is issued, which
+is before the next decision. A queue leaves ABORTING when it has no pending descriptor and the
+sequencer holds none of its descriptors, which also clears its halt.
+
+A dispatch costs about 14 cycles before ``cmd_start_o`` (decision, four RAM reads, five check
+stages) and about 4 cycles from the idle units to the record.
+
+Descriptor check
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - opcode, type, dimension, count and alignment checks; 16 x 16 partial products of
+       (m - 1) ldc; region base minus one
+   * - 2
+     - middle partial sum; region sizes that are shifts of m, mb or cap
+   * - 3
+     - (m - 1) ldc
+   * - 4
+     - SPMM size ((m - 1) ldc + n) o
+   * - 5
+     - region limits as base - 1 + size in 68 bits; a carry past bit 63 is a bad descriptor
+   * - out
+     - bad flag, region table, mb, kb, nb
+
+Every stage has at most one 64-bit adder. The region table is placed in ``cmd_o.region`` in this
+order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Region 0
+     - Region 1
+     - Region 2
+   * - SPMV, AXPY
+     - y
+     - unused
+     - unused
+   * - SPMM
+     - C
+     - unused
+     - unused
+   * - SPGEMM
+     - C rowptr
+     - C colidx
+     - C values
+   * - SYMBOLIC
+     - P
+     - unused
+     - unused
+   * - CONVERT
+     - destination rowptr
+     - destination colidx
+     - destination values
+   * - DOT
+     - result
+     - unused
+     - unused
+
+A region of size 0 (cap of 0) is marked not valid. A region's limit is its last byte.
+
+Records and interrupts
+----------------------
+
+The record stage takes the queue's ring base and issue slot, adds 32 times the slot in the next
+cycle and then offers the record. The record is offered only when the queue of issued records has
+room (8 entries), so a B response always finds its entry. Each entry holds the queue, the status,
+the interrupt flag, the error address and the record address. At the B response the entry sets the
+queue's completion bit (interrupt flag or a status other than OK, and no record error), sets the
+error bit for an error status or a record error, and offers the error to the error register. A
+command error is kept in preference to the record error of the same record. An error captured in
+the cycle of an ERR_CLEAR write is kept.
+
+Count and result are passed only for OK and OVERFLOW and are 0 otherwise. The flags are 0 for
+ABORTED and BAD_DESCRIPTOR and are sampled at the end of the kill for the other error statuses.
+
+Implementation results
+----------------------
+
+The figures below come from synthesis alone (``make synth TOP=irz_cmd_proc``) with the project's
+constraints, before placement.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - worst setup slack at the slow corner, 2.78 ns clock
+     - +601 ps
+   * - area
+     - 13,832 um2, of which 5,500 um2 are the two fakeram7_256x256 macros of the rings
+
+Verification
+------------
+
+The unit testbench is in ``dv/unit/cmd_proc`` (top ``cmd_proc_tb``). It contains an APB host, a
+stub datapath and a record sink. The stub takes its plan from reserved word 7 of each descriptor
+(run length, error source, code and delay, same-cycle ties, a late second error, cap overflow and
+flags), so the expected record of every descriptor follows from the descriptor alone. The record
+sink has random ready, in-order B responses with random latency and injected record errors. A
+software model consumes records through Q_CPL_WRITE and Q_CPL_READ and checks the phase bit. A
+second ``irz_cmd_check`` with every opcode present is compared against a model of the check list.
+The checks are written from the interface specification.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Covers
+   * - ``reset_values``
+     - reset value of every register, an access in the first cycle after reset
+   * - ``apb_errors``
+     - every PSLVERR case and that a refused access has no effect
+   * - ``wrr_mixed_weights``
+     - dispatch order of 128 descriptors per phase against a model of the arbitration rule, three
+       phases with weight changes
+   * - ``full_ring_drop_flag``
+     - writes to a full ring, the drop flag and the refused doorbell
+   * - ``retry_rejected_doorbell``
+     - retried doorbells after a half-dropped and an all-dropped descriptor
+   * - ``completion_ring_flow``
+     - a ring of 8 that is never read holds 7 records, an abort waits for ring room
+   * - ``abort_running_queue``, ``abort_pending_queue``, ``abort_doorbell_race``
+     - aborts of running, pending, halted and empty queues, abort with resume, aborts racing
+       doorbells while other queues run
+   * - ``halt_resume_after_error``
+     - halt on error, OVERFLOW and BAD_DESCRIPTOR, resume
+   * - ``interrupts_and_enables``
+     - interrupt bits, enables, W1C, record errors, exact ``irq_o`` timing
+   * - ``error_register_first_error``
+     - first error kept, clear, ties, late errors, RECORD_ERROR
+   * - ``bad_descriptor_checks``
+     - each check reachable with SPMV through the whole block, region against the top of memory
+   * - ``descriptor_check_all_opcodes``
+     - 6,000 random descriptors of every opcode against the check model
+   * - ``random_traffic``
+     - random traffic, errors, aborts, record errors and backpressure
+   * - ``reset_mid_traffic``
+     - reset with commands, records and B responses in flight, then new traffic
+
+Every record is checked when it is issued: sequence number, slot, phase, tag, opcode, status,
+flags, count, result and error address. Assertions cover the APB protocol, one record per
+committed descriptor, the kill and idle handshakes and the record channel.
