@@ -181,6 +181,29 @@ def run_test(root, bench, test):
     return status, time.time() - start, log_path
 
 
+def run_python(root, build_root, name, script):
+    """Run a model script with the interpreter that runs this file."""
+    log_dir = os.path.join(build_root, "model-logs")
+    os.makedirs(log_dir, exist_ok=True)
+    log_path = os.path.join(log_dir, name + ".log")
+    command = [sys.executable] + script
+    start = time.time()
+    try:
+        result = subprocess.run(command, cwd=root, stdout=subprocess.PIPE,
+                                stderr=subprocess.STDOUT, timeout=1800)
+        output = result.stdout.decode(errors="replace")
+        ok = result.returncode == 0
+        if name == "model_self_check":
+            ok = ok and "PASS" in last_line(output)
+        status = "pass" if ok else "fail"
+    except subprocess.TimeoutExpired:
+        output = "timed out\n"
+        status = "timeout"
+    with open(log_path, "w") as log:
+        log.write(" ".join(shlex.quote(part) for part in command) + "\n" + output)
+    return status, time.time() - start, log_path
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__,
                                      formatter_class=argparse.RawDescriptionHelpFormatter)
@@ -220,6 +243,18 @@ def main():
     missing = set(args.test) - {t[0] for _, tests in selected for t in tests}
 
     results = {}
+    model_tests = []
+    if not args.test and args.unit in (None, "model"):
+        model_tests.append(("model_self_check",
+                            ["dv/model/check_model.py", os.path.join("build", "model", "cases")]))
+    if any(bench[0] == "top" for bench, _ in selected):
+        model_tests.append(("model_gen_cases",
+                            ["dv/model/gen_cases.py", "--out", os.path.join("build", "cases"),
+                             "--perf"]))
+    for name, script in model_tests:
+        results[name] = run_python(root, build_root, name, script)
+    if results.get("model_gen_cases", ("pass",))[0] != "pass":
+        selected = [item for item in selected if item[0][0] != "top"]
     jobs = jobs_from_env()
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         built = dict(zip([b[0] for b, _ in selected],
@@ -241,7 +276,9 @@ def main():
         results[name] = ("missing", 0.0, "")
 
     passed = failed = known_failing = 0
-    for name in [t[0] for _, tests in selected for t in tests] + sorted(missing):
+    names = [name for name, _ in model_tests]
+    names += [t[0] for _, tests in selected for t in tests] + sorted(missing)
+    for name in names:
         status, seconds, log_path = results[name]
         if name in known and status != "pass":
             known_failing += 1

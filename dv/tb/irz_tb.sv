@@ -32,6 +32,14 @@ module irz_tb;
 
   always @(posedge clk) cycle++;
 
+  // flops start from random values and the synchronized reset may already be low, so the first
+  // edge of reset is the one that clears them; assertions start after it
+  initial begin
+    $assertoff;
+    repeat (2) @(posedge clk);
+    $asserton;
+  end
+
   // reset window: low reset plus two cycles after it rises
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) guard_count <= '0;

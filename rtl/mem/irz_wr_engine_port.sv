@@ -83,6 +83,7 @@ module irz_wr_engine_port #(
   irz_wr_tag_t                                           tag_head;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                                  tag_valid;
+  logic                                                  b_accept_q;
   logic                                                  tag_in_ready;
   logic                 [                   TagCntW-1:0] tag_count;
   logic                                                  b_fire;
@@ -264,13 +265,22 @@ module irz_wr_engine_port #(
       .in_ready_o (tag_in_ready),
       .in_data_i  (tag_entry),
       .out_valid_o(tag_valid),
-      .out_ready_i(axi_rsp_i.b_valid),
+      .out_ready_i(axi_rsp_i.b_valid && b_accept_q),
       .out_data_o (tag_head),
       .count_o    (tag_count)
   );
 
-  assign axi_req_o.b_ready = tag_valid;
-  assign b_fire = axi_rsp_i.b_valid && tag_valid;
+  // b is always accepted out of reset, so a slave never waits on it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_accept_q <= 1'b0;
+    end else begin
+      b_accept_q <= 1'b1;
+    end
+  end
+
+  assign axi_req_o.b_ready = b_accept_q;
+  assign b_fire = axi_rsp_i.b_valid && tag_valid && b_accept_q;
   assign b_error = axi_rsp_i.b.resp[1];
   assign b_data = b_fire && !tag_head.rec;
 
