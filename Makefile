@@ -46,7 +46,7 @@ elab:
 	for build in $(ELAB_BUILDS); do \
 	  top=$${build%%:*}; list=$${build#*:}; log=$(BUILD)/elab/$$top.log; il=$(BUILD)/elab/$$top.il; \
 	  files="-f rtl/common.f"; [ "$$list" = "-" ] || files="$$files -f $$list"; \
-	  if ! yosys -q -l $$log -p "read_slang -D SYNTHESIS --ignore-assertions $$files --top $$top; \
+	  if ! yosys -q -l $$log -p "read_slang -D SYNTHESIS --ignore-assertions --unroll-limit=65536 $$files --top $$top; \
 	      hierarchy -check -top $$top; proc; flatten; opt_clean; write_rtlil $$il; check -assert; \
 	      select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr" > /dev/null 2>&1; then \
 	    echo "FAIL  elab $$top: latch, loop, multiple driver or read error ($$log)"; fail=$$((fail + 1)); \

@@ -73,8 +73,10 @@ Host
 ~~~~
 
 The host drives APB4 with PPROT 0, PSTRB 0xF on writes and 0 on reads. It runs ``script.txt`` line by
-line, and an access can start in the first cycle after a reset. A second process polls Q_CPL_WRITE of
-every queue whose ring holds at least two records. For each new slot it reads the record from memory,
+line, and an access can start in the first cycle after a reset. While the script waits in
+``wait_records`` or ``wait_idle``, a second process polls Q_CPL_WRITE of every queue whose ring holds
+at least two records. Records are not consumed at other times, so a case can fill a completion ring
+on purpose. For each new slot it reads the record from memory,
 checks it against ``expect.txt`` and finally writes Q_CPL_READ. The script has priority on the bus.
 The host never clears IRQ_STATUS by itself.
 

@@ -660,12 +660,11 @@ def case_reset():
     case.apb_read(queue_reg(before, Q_SEQ), 0)
     case.apb_read(queue_reg(before, 0x04), 1)
 
-    # records issued before the reset are unknown, so they are accepted unchecked
-    for seq, desc in enumerate(victims):
-        case.free_record(before, seq, desc)
+    # reset discards the queue, so its descriptors owe no record and their outputs are undefined
+    for desc in victims:
         case.undefined += [(desc.y, desc.m * out_bytes(desc.dtype))]
     case.queues.queues[before].pending = []
-    case.notes.append("queue %x records before the reset are unchecked and have no total" % before)
+    case.notes.append("queue %x descriptors committed before the reset expect no record" % before)
 
     case.cpl(after, 16)
     case.enable(after)
@@ -756,10 +755,18 @@ DIRECTED = ("spmv_hand_fp32_4x4", "spmv_nan_inf_fp32_4x4", "spmv_cancel_fp32_4x4
 
 
 def write_lists(folder, names, future):
-    with open(os.path.join(folder, "top_tests.txt"), "w") as out:
+    path = os.path.join(folder, "top_tests.txt")
+    kept = []
+    if os.path.exists(path):
+        with open(path) as old:
+            kept = [line for line in old if line.split() and line.split()[0] not in names]
+    with open(path, "w") as out:
         for seed, name in enumerate(names, 1):
             root = "dv/tests/cases" if name in DIRECTED else "build/cases"
-            out.write("%s +case=%s/%s +seed=%d\n" % (name, root, name, seed))
+            # performance targets are stated for a memory without ready stalls
+            quiet = " +rd_stall=0 +wr_stall=0" if name.startswith("spmv_perf") else ""
+            out.write("%s +case=%s/%s +seed=%d%s\n" % (name, root, name, seed, quiet))
+        out.writelines(kept)
     with open(os.path.join(folder, "future_cases.txt"), "w") as out:
         out.write("# not in this build: written by gen_cases.py --future, run once the unit lands\n")
         for seed, name in enumerate(future, 1):

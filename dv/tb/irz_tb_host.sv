@@ -51,6 +51,10 @@ module irz_tb_host (
   // bus ownership between the script and the record poller
   bit bus_busy;
   bit script_waiting;
+
+  // records are consumed only while the script waits for them, so a case can leave a
+  // completion ring full on purpose
+  bit consuming = 1'b0;
   bit poll_stop;
 
   function automatic longint unsigned record_key(int unsigned queue, int unsigned index);
@@ -277,7 +281,7 @@ module irz_tb_host (
   task automatic run_action(ref string t[$]);
     logic [31:0] data;
     logic err;
-    int unsigned queue = (t.size() > 1) ? dec(t[1]) : 0;
+    int unsigned queue = (t.size() > 1) ? int'(hex(t[1])) : 0;
     case (t[0])
       "cpl": begin
         addr_t base = addr_t'(hex(t[2]));
@@ -322,10 +326,13 @@ module irz_tb_host (
       end
       "wait_records": begin
         int unsigned count = dec(t[2]);
+        consuming = 1'b1;
         while (records_seen[queue] < count) @(posedge clk_i);
+        consuming = 1'b0;
       end
       "wait_idle": begin
         bit idle = 1'b0;
+        consuming = 1'b1;
         while (!idle) begin
           bus_get(1'b1);
           reg_read(RegStatus, data);
@@ -337,6 +344,7 @@ module irz_tb_host (
           bus_put();
           if (!idle) repeat (poll_gap) @(posedge clk_i);
         end
+        consuming = 1'b0;
       end
       "delay": repeat (dec(t[1])) @(posedge clk_i);
       "rd_err", "rd_decerr": begin
@@ -423,7 +431,7 @@ module irz_tb_host (
         "record": begin
           longint unsigned key;
           if (t.size() != 19) fail($sformatf("expect.txt: bad record line %s", lines[i]));
-          key = record_key(dec(t[1]), dec(t[2]));
+          key = record_key(int'(hex(t[1])), dec(t[2]));
           for (int w = 0; w < 8; w++) begin
             expect_record[key][32*w+:32] = 32'(hex(t[3+w]));
             expect_mask[key][32*w+:32]   = 32'(hex(t[11+w]));
@@ -438,7 +446,7 @@ module irz_tb_host (
           check.line = lines[i];
           mem_checks.push_back(check);
         end
-        "records_total": expect_total[dec(t[1])] = dec(t[2]);
+        "records_total": expect_total[int'(hex(t[1]))] = dec(t[2]);
         default: fail($sformatf("expect.txt: unknown line %s", lines[i]));
       endcase
     end
@@ -571,7 +579,7 @@ module irz_tb_host (
     forever begin
       @(posedge clk_i);
       for (int q = 0; q < int'(Queues) && !poll_stop; q++) begin
-        if (ring_size[q] >= 2 && rst_no) begin
+        if (ring_size[q] >= 2 && rst_no && consuming) begin
           poll_queue(q, 1'b0);
           repeat (poll_gap) @(posedge clk_i);
         end

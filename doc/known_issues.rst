@@ -1,0 +1,69 @@
+Known issues
+============
+
+This list holds every feature that is not built yet, every test that fails, every missed target and
+every weakness found by a test, a probe or by reasoning. Each line gives the reason.
+
+Features not in this build
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Reason
+   * - SPMM, SPGEMM, SYMBOLIC, CONVERT, DOT and AXPY
+     - The accumulator, B block-row cache, output assembler, format converter, vector unit and the
+       SpGEMM part of the metadata fetcher are not built. The descriptor check completes these opcodes
+       as BAD_DESCRIPTOR. Their reference-model cases are generated (``dv/tests/future_cases.txt``)
+       but not run.
+   * - SpGEMM side of the block array
+     - The group-load, B-job and accumulator ports exist and have unit tests, but they are tied off at
+       the top because no dispatcher or accumulator drives them.
+   * - Murphi model of the accumulator pipeline
+     - Not written, because the accumulator is not built.
+   * - coverage, formal and ``make pnr``
+     - Not run. They join once every unit runs at the top level.
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Status
+   * - SPGEMM FP32 banded 4,096 square, block units at least 70% busy
+     - not measured, SPGEMM is not built
+   * - CONVERT CSR to BCSR4, at least one nonzero per cycle
+     - not measured, CONVERT is not built
+
+Weaknesses
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Reason
+   * - Synthesis timing of ``irz_block_unit``
+     - Not measured. Synthesis of one block unit had not finished after more than an hour. The FP32
+       and FP64 lanes alone meet 2.78 ns with positive slack.
+   * - Top-level simulation speed
+     - Verilator evaluates the combinational logic of every FMA lane on every cycle, so the top-level
+       testbench runs at a few hundred cycles per second. Long cases dominate the test time.
+   * - Write engine B reordering
+     - The write engine uses one AWID per port, so B responses return in order and reordering across
+       IDs is not exercised.
+   * - Read engine quotas at the reduced test configuration
+     - ``rd_quota`` rounds every quota up to 1, so at 16 IDs per port the quotas of one command can
+       sum past the ID count. A client under its quota can then wait for a free ID. The default
+       configuration is not affected.
+   * - Read engine model check
+     - The Murphi model leaves out error responses, per-bank arbitration and cycle timing, and runs
+       close to its five-minute limit on a loaded machine.
+   * - Block array kill
+     - The block array has no kill or reset-under-traffic unit test. It is covered only at the top
+       level through aborted and failed SPMV commands.
+   * - Command processor abort during the descriptor check
+     - Reached only by chance in the random and race tests. No directed test targets it.
