@@ -40,6 +40,7 @@ lint:
 	done; \
 	echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
 
+# the gather directory's reset loops exceed read_slang's default unroll tally, so it is raised
 # slang drives undriven bits with x, so they show as x constants on module-level connections
 elab:
 	@mkdir -p $(BUILD)/elab; pass=0; fail=0; \

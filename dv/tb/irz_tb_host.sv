@@ -55,6 +55,7 @@ module irz_tb_host (
   // records are consumed only while the script waits for them, so a case can leave a
   // completion ring full on purpose
   bit consuming = 1'b0;
+  string perf_missed = "";
   bit poll_stop;
 
   function automatic longint unsigned record_key(int unsigned queue, int unsigned index);
@@ -400,8 +401,9 @@ module irz_tb_host (
         int unsigned useful = dec(t[2]);
         real ratio = real'(useful) / (4.0 * real'(cycles));
         $display("PERF %s cycles=%0d useful_beats=%0d ratio=%0.3f", t[1], cycles, useful, ratio);
+        // a missed target fails the case only after the results are checked
         if (ratio * 100.0 < real'(dec(t[3]))) begin
-          fail($sformatf("perf %s: ratio %0.3f below target %0d%%", t[1], ratio, dec(t[3])));
+          perf_missed = $sformatf("perf %s: ratio %0.3f below target %0d%%", t[1], ratio, dec(t[3]));
         end
       end
       "irq_expect": begin
@@ -566,6 +568,7 @@ module irz_tb_host (
     poll_stop = 1'b1;
     for (int q = 0; q < int'(Queues); q++) poll_queue(q, 1'b1);
     final_checks();
+    if (perf_missed != "") fail(perf_missed);
     $display("irq edges %0d, longest record gap %0d cycles", irq_edges, completion_gap_max);
     $display("PASS");
     $finish;

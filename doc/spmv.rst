@@ -1,0 +1,364 @@
+SpMV path
+=========
+
+SPMV runs through two units. The metadata fetcher (irz_meta_fetch) streams the row pointers of A,
+checks them and issues one row record per block row. It also serves every column-index fetch of the
+row contexts and checks each index as it arrives. The SpMV path (irz_spmv_path) keeps 64 row contexts,
+16 for each block unit. A context owns one block row at a time, fetches its indices and A blocks,
+looks up its x blocks in the gather cache and feeds one product at a time to its block unit. When the
+last sum of the row returns, the row is scaled by alpha and beta and its y elements are written.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - irz_meta_fetch
+     - top of the fetcher, error merge and idle
+   * - irz_meta_rowptr
+     - row pointer stream (RdMetaRow), checks and row records
+   * - irz_meta_colidx
+     - column-index requests of the contexts (RdMetaIdx), checks and delivery
+   * - irz_spmv_path
+     - top of the path, index request and beat routing, finished-row arbitration
+   * - irz_spmv_dispatch
+     - row dispatcher, rows without blocks
+   * - irz_spmv_unit
+     - the contexts of one block unit, product issue and running sums
+   * - irz_spmv_idx_buf
+     - lookahead buffer of the unit's contexts and the gather lookup of each index
+   * - irz_spmv_stage
+     - A requests of the unit (RdSpmvA0 to RdSpmvA3) and the staging RAM
+   * - irz_spmv_gather
+     - gather cache directory, data banks and fills (RdGather0, RdGather1)
+   * - irz_spmv_scale
+     - alpha and beta scaling, old y reads (RdYOld), sticky flags
+   * - irz_spmv_ywrite
+     - y write coalescer (WrSpmvY)
+
+The file lists are ``rtl/spmv/irz_meta_fetch.f`` and ``rtl/spmv/irz_spmv_path.f``. The path also needs
+the FP lanes of ``rtl/arith`` (irz_fma_fp32, irz_fma_fp64 and their submodules).
+
+Row records
+~~~~~~~~~~~
+
+The row pointer array is read in bursts of up to 4 beats that never cross a 256-byte granule, against
+an 8-beat response buffer, so the read port never waits on the fetcher. One entry is checked per cycle.
+Entry 0 must be 0, no entry may be below its predecessor and the last entry must equal A nnzb. Every
+entry from 1 on closes a block row and produces a row record (``irz_spmv_row_t``: block row, first
+block, block count). Once an entry exceeds nnzb no further record is issued, and the walk continues
+until the entry that breaks a rule is found, so a malformed array never sends a context past the
+values array.
+
+Contexts
+~~~~~~~~
+
+The dispatcher gives each row with blocks to the first free context of the unit with the fewest rows
+in flight (lowest unit on a tie). Rows without blocks bypass the contexts and go straight to the
+scaling stage with a sum of +0.
+
+A context fetches its indices in requests that end at the next 256-byte granule of the index array or
+at the end of its row, at most ``Cfg.Lookahead`` indices each, and it reserves the lookahead entries
+before the request leaves. Each context has 2 ``Cfg.Lookahead`` entries (128 at the default
+configuration, 32 in the test configuration), so a full-granule request leaves at least 64 indices
+still queued, and indices run up to 128 blocks ahead of the product issue. Long requests keep the
+index traffic within the RdMetaIdx ID quota. Index beats return to the unit, which
+queues up to 16 index beats, so a burst for one unit never holds up the delivery to the others, and
+looks up one index per cycle in the gather cache and writes the cache slot, the x offset in the line
+and an edge-block flag into the context's ring in a 1R1W RAM. The head entry of every context sits in
+flops, together with an x-present bit that follows the fills.
+
+A values are requested per context in bursts of up to 4 beats inside one granule through the unit's
+A channel, and only when the staging words for the whole burst are free. The staging RAM of a unit
+holds ``Cfg.StageBlocksPerCtx`` 64-byte words per context (32 KB per unit at the default
+configuration). A word is the natural beat of the values array, so an FP32 block takes one word, an
+FP64 block two, and a word holds two BF16 or four INT8 blocks. A word is freed when the last block of
+the row that uses it has been read out. Responses are written in the order of the unit's tag queue,
+so a slow context never blocks the channel.
+
+A context is ready when its head entry and its x line are present, the staging words of its next
+block have arrived and it has no product in flight. Each unit picks one ready context per cycle
+round-robin. The pick reads the staging word (two consecutive words for FP64) and the gather bank in
+the next cycle and places the product in a 3-entry output queue.
+
+Block array interface
+~~~~~~~~~~~~~~~~~~~~~
+
+Each unit drives its own ``spmv_valid_o``, ``spmv_prod_o`` and ``spmv_sum_o`` and takes
+``spmv_res_valid_i``, ``spmv_res_i`` with no backpressure. The running sum of the product's context is
+presented exactly SumDelay cycles after the product handshake (Fp32MulStages for FP32, BF16 and INT8,
+Fp64MulStages for FP64). It is +0 (all zero bits) for the first block of a row. Sums are kept in a
+1R1W RAM of one entry per context, written by ``spmv_res_i``. Element layouts are little-endian and
+packed from bit 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Layout
+   * - ``prod.a``
+     - the A block as stored, element (i, j) at bits 8 e (4 i + j), e the input element size
+   * - ``prod.x``
+     - the 4 x elements of the block column, element k at bits 8 e k
+   * - ``prod.kmask``
+     - bit k set when column 4 J + k is below k (the edge block of a k that is not a multiple of 4
+       has padding columns cleared)
+   * - ``prod.rmask``
+     - bit i set when row 4 I + i is below m
+   * - ``prod.ctx``
+     - context within the unit, returned in ``spmv_res_i.ctx``
+   * - ``spmv_sum_o``, ``spmv_res_i.sum``
+     - 4 sums, element i at bits 32 i (FP32, BF16, INT8) or 64 i (FP64)
+
+Gather cache
+~~~~~~~~~~~~
+
+The cache holds ``Cfg.GatherLines`` 64-byte lines of x (1,024 lines, 64 KB at the default
+configuration) in sets of 8 ways. The set is taken from the low bits of the line number. Tags, valid
+bits, fill state, pin counts and the LRU order of every set are flops, so a command start or a kill
+invalidates the whole cache in one cycle. Four lookups are served per cycle, one per unit, on
+different sets. A lookup pins the line it hits or allocates, and the read of the x block unpins it.
+Because every index in the lookahead holds a pin, an unpinned line has no use inside the lookahead,
+and the victim is the least recently looked-up unpinned way (an invalid way first). A lookup waits
+while every way of its set is pinned. One allocation per cycle is accepted, and its fill is issued on
+RdGather0 and RdGather1 alternately.
+
+Line data is kept in 16 single-port banks of 128 bits. A line lies in the four banks of one bank
+group chosen by the two low set bits, so banks are interleaved on x-block address bits [7:4]. A fill
+writes one bank group and takes priority. Reads are granted in rotating priority, one or two banks per
+unit (two for FP64), and a read that collides is retried in the next cycle.
+
+Scaling and y writes
+~~~~~~~~~~~~~~~~~~~~
+
+Finished rows are taken one per cycle from the four units and the dispatcher. When beta is zero
+(+0 or -0, or 0 for INT8) the scaling stage computes y = fma(alpha, s, -0) and never reads y. Otherwise
+it reads the beat that holds the row's old y on RdYOld, computes t = fma(beta, y_old, -0) and then
+y = fma(alpha, s, t) on the same lane, so beta y_old is rounded first. BF16 and FP32 use four
+irz_fma_fp32 lanes per pass and FP64 four irz_fma_fp64 lanes. INT8 computes alpha s + beta y_old in
+32-bit wrap arithmetic from 16-bit partial products. Only elements below m enter the lanes, so the
+sticky flags (``flag_invalid_o``, ``flag_overflow_o``) see rows below m only. They are cleared at
+``cmd_start_i``.
+
+The coalescer keeps 4 beats of y. A scaled row is merged into the beat that holds it. A beat is written
+as soon as every byte of it that lies inside y is present. When a row needs a fifth beat the oldest
+beat is written with its partial strobes, and after the last row every remaining beat is written.
+Writes are single beats on region RegionOut0, and their strobes never cover a byte at or beyond
+y + m o.
+
+Ordering
+--------
+
+Rows complete in any order. Every element of y is produced by exactly one row, and its chain runs in
+ascending block column within one context, so the result does not depend on the order. With beta
+not zero, each row reads its old y beat before its scaled row reaches the coalescer, and a coalesced
+write only carries rows that are already scaled, so every element is read before it is written.
+
+Errors and kill
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Status
+     - Address
+   * - entry 0 of the row pointers is not 0
+     - BAD_ROWPTR
+     - a_rowptr
+   * - entry i + 1 below entry i
+     - BAD_ROWPTR
+     - a_rowptr + 8 (i + 1)
+   * - entry mb not equal to A nnzb
+     - BAD_ROWPTR
+     - a_rowptr + 8 mb
+   * - an index not below kb, or not above the previous index of its row
+     - BAD_COLIDX
+     - address of that index
+
+Indices are checked one beat at a time. The first failing index of a beat is reported. After an
+error the fetcher issues nothing more and stays busy until the kill. A response with its err bit
+set is not checked and stops the fetcher in the same way. READ_ERROR itself is reported by the read
+engine. The path has no error of its own and does not look at the err bit.
+
+``kill_i`` clears every valid flop, queue and pin count of both units in the cycle it is seen, and
+read responses that arrive while it is high are dropped. Neither unit waits for outstanding reads,
+because the read engine discards their data. Both report idle in the cycle after the kill. The block
+array must drop its own products in flight on the same kill.
+
+``idle_o`` is high when the unit holds no work. The fetcher is busy from the cycle after the start
+until the last row pointer is checked and its record accepted, and again while an index request is
+outstanding. The path is busy from the cycle after the start until the last y beat has been handed to
+the write engine.
+
+Ports
+-----
+
+irz_meta_fetch
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - clk_i, rst_ni
+     - in
+     - logic
+     - clock, asynchronous active-low reset
+   * - cmd_start_i, cmd_i
+     - in
+     - logic, irz_cmd_t
+     - command start and the dispatched command. Only SPMV starts the fetcher.
+   * - kill_i
+     - in
+     - logic
+     - level kill
+   * - idle_o
+     - out
+     - logic
+     - no work held, from registered state
+   * - err_valid_o, err_o
+     - out
+     - logic, irz_err_t
+     - one-cycle BAD_ROWPTR or BAD_COLIDX event with the entry's address
+   * - row_rd_req_valid_o, row_rd_req_ready_i, row_rd_req_o
+     - out, in, out
+     - irz_rd_req_t
+     - RdMetaRow requests
+   * - row_rd_rsp_valid_i, row_rd_rsp_ready_o, row_rd_rsp_i
+     - in, out, in
+     - irz_rd_rsp_t
+     - RdMetaRow responses, in order. Ready is high whenever a response can arrive.
+   * - idx_rd_req_valid_o, idx_rd_req_ready_i, idx_rd_req_o
+     - out, in, out
+     - irz_rd_req_t
+     - RdMetaIdx requests
+   * - idx_rd_rsp_valid_i, idx_rd_rsp_ready_o, idx_rd_rsp_i
+     - in, out, in
+     - irz_rd_rsp_t
+     - RdMetaIdx responses, in order
+   * - spmv_row_valid_o, spmv_row_ready_i, spmv_row_o
+     - out, in, out
+     - irz_spmv_row_t
+     - row records, in block row order
+   * - spmv_idx_req_valid_i, spmv_idx_req_ready_o, spmv_idx_req_i
+     - in, out, in
+     - irz_spmv_idx_req_t
+     - index requests of the contexts, passed to RdMetaIdx in the same cycle
+   * - spmv_idx_valid_o, spmv_idx_ready_i, spmv_idx_o
+     - out, in, out
+     - irz_spmv_idx_beat_t
+     - checked index beats with the owning context and the valid positions
+
+irz_spmv_path
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - clk_i, rst_ni
+     - in
+     - logic
+     - clock, asynchronous active-low reset
+   * - cmd_start_i, cmd_i, kill_i, idle_o
+     - in, in, in, out
+     - logic, irz_cmd_t, logic, logic
+     - common control. Any start clears the path and the gather cache, only SPMV makes it busy.
+   * - flag_invalid_o, flag_overflow_o
+     - out
+     - logic
+     - sticky FP flags of the command, valid when the path is idle
+   * - row_valid_i, row_ready_o, row_i
+     - in, out, in
+     - irz_spmv_row_t
+     - row records from the fetcher
+   * - idx_req_valid_o, idx_req_ready_i, idx_req_o
+     - out, in, out
+     - irz_spmv_idx_req_t
+     - index requests to the fetcher
+   * - idx_valid_i, idx_ready_o, idx_i
+     - in, out, in
+     - irz_spmv_idx_beat_t
+     - checked index beats from the fetcher
+   * - a_rd_req_valid_o, a_rd_req_ready_i, a_rd_req_o
+     - out, in, out
+     - NumUnits x irz_rd_req_t
+     - RdSpmvA0 to RdSpmvA3 requests, one channel per unit
+   * - a_rd_rsp_valid_i, a_rd_rsp_ready_o, a_rd_rsp_i
+     - in, out, in
+     - NumUnits x irz_rd_rsp_t
+     - A responses. Ready is always high.
+   * - x_rd_req_valid_o, x_rd_req_ready_i, x_rd_req_o
+     - out, in, out
+     - 2 x irz_rd_req_t
+     - RdGather0 and RdGather1 requests, one beat each
+   * - x_rd_rsp_valid_i, x_rd_rsp_ready_o, x_rd_rsp_i
+     - in, out, in
+     - 2 x irz_rd_rsp_t
+     - fill responses, one fill write per cycle (channel 0 first)
+   * - yold_rd_req_valid_o, yold_rd_req_ready_i, yold_rd_req_o
+     - out, in, out
+     - irz_rd_req_t
+     - RdYOld requests, one beat per block row, only when beta is not zero
+   * - yold_rd_rsp_valid_i, yold_rd_rsp_ready_o, yold_rd_rsp_i
+     - in, out, in
+     - irz_rd_rsp_t
+     - old y responses
+   * - spmv_valid_o, spmv_ready_i, spmv_prod_o
+     - out, in, out
+     - NumUnits x irz_spmv_prod_t
+     - products to the block units
+   * - spmv_sum_o
+     - out
+     - NumUnits x RawVecW
+     - running sum, SumDelay cycles after the product handshake
+   * - spmv_res_valid_i, spmv_res_i
+     - in
+     - NumUnits x irz_spmv_sum_t
+     - new sums, no backpressure
+   * - y_wr_valid_o, y_wr_ready_i, y_wr_o
+     - out, in, out
+     - irz_wr_beat_t
+     - y writes (WrSpmvY), single beats on RegionOut0 with byte strobes
+
+The link structs ``irz_spmv_row_t``, ``irz_spmv_idx_req_t``, ``irz_spmv_idx_beat_t`` and
+``irz_spmv_rowvec_t`` are defined in irz_pkg.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/spmv``, top spmv_tb) connects both units to in-order read models with
+random latency and stalls, a behavioral SpMV array and a write sink that checks every strobe against
+y. The array model and the expected y are computed from integer-valued data, which is exact in every
+type, so the testbench compares every type bit for bit without a rounding model. Rounding of
+non-integer data is covered by the top-level tests against the reference model. A second harness
+with the default configuration runs the throughput case.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Result
+   * - 15 functional tests of ``tests.txt`` (test configuration, all four types)
+     - pass
+   * - throughput, FP32, 8,192 square, 7.7% of blocks present (322,503 blocks), default
+       configuration, memory latency 300 to 400 cycles, no stalls
+     - 111,285 cycles, 0.724 blocks per cycle per unit
+
+The throughput case misses the 0.8 blocks per cycle per unit that the 80% useful-beat target needs
+(107,000 cycles). The remaining loss is in the delivery of index beats, which is shared by the four
+units and waits whenever the unit that owns the next beat has a full beat queue.
+

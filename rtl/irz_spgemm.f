@@ -1,0 +1,14 @@
+-f rtl/cmd/irz_cmd_proc.f
+-f rtl/mem/irz_rd_engine.f
+-f rtl/mem/irz_wr_engine.f
+-f rtl/arith/irz_block_array.f
+-f rtl/spmv/irz_meta_fetch.f
+rtl/spmv/irz_spmv_dispatch.sv
+rtl/spmv/irz_spmv_idx_buf.sv
+rtl/spmv/irz_spmv_stage.sv
+rtl/spmv/irz_spmv_unit.sv
+rtl/spmv/irz_spmv_gather.sv
+rtl/spmv/irz_spmv_scale.sv
+rtl/spmv/irz_spmv_ywrite.sv
+rtl/spmv/irz_spmv_path.sv
+rtl/top/irz_spgemm_top.sv

@@ -1,0 +1,458 @@
+module irz_spmv_gather #(
+    parameter irz_pkg::irz_cfg_t Cfg = irz_pkg::IrzDefaultCfg,
+    localparam int unsigned NumPorts = Cfg.NumUnits,
+    localparam int unsigned SlotW = $clog2(Cfg.GatherLines)
+) (
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  logic                                       clear_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  irz_pkg::irz_cmd_t                          cmd_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                       busy_o,
+    // tag lookups, one per unit
+    input  logic                 [       NumPorts-1:0] look_valid_i,
+    input  logic                 [               31:0] look_line_i   [NumPorts],
+    output logic                 [       NumPorts-1:0] look_grant_o,
+    output logic                 [          SlotW-1:0] look_slot_o   [NumPorts],
+    // x reads, one per unit, data one cycle after the grant
+    input  logic                 [       NumPorts-1:0] rd_valid_i,
+    input  logic                 [          SlotW-1:0] rd_slot_i     [NumPorts],
+    input  logic                 [                5:0] rd_off_i      [NumPorts],
+    output logic                 [       NumPorts-1:0] rd_grant_o,
+    output logic                 [          2*128-1:0] rd_data_o     [NumPorts],
+    // line state
+    output logic                 [Cfg.GatherLines-1:0] filled_o,
+    output logic                                       fill_valid_o,
+    output logic                 [          SlotW-1:0] fill_slot_o,
+    // RdGather0 and RdGather1
+    output logic                 [                1:0] rd_req_valid_o,
+    input  logic                 [                1:0] rd_req_ready_i,
+    output irz_pkg::irz_rd_req_t                       rd_req_o      [       2],
+    input  logic                 [                1:0] rd_rsp_valid_i,
+    output logic                 [                1:0] rd_rsp_ready_o,
+    input  irz_pkg::irz_rd_rsp_t                       rd_rsp_i      [       2]
+);
+
+  import irz_pkg::*;
+
+  localparam int unsigned Lines = Cfg.GatherLines;
+  localparam int unsigned Ways = 8;
+  localparam int unsigned WayW = $clog2(Ways);
+  localparam int unsigned Sets = Lines / Ways;
+  localparam int unsigned SetW = $clog2(Sets);
+  localparam int unsigned TagW = 32 - SetW;
+  localparam int unsigned NumBanks = 16;
+  localparam int unsigned BankW = 128;
+  localparam int unsigned BankDepth = Lines / 4;
+  localparam int unsigned RowW = $clog2(BankDepth);
+  localparam int unsigned PortW = $clog2(NumPorts);
+  localparam int unsigned NumCtxAll = Cfg.NumUnits * Cfg.SpmvCtxPerUnit;
+  localparam int unsigned PinW = $clog2(NumCtxAll * (2 * Cfg.Lookahead + 1) + 1);
+  localparam int unsigned FillDepth = 4;
+  localparam int unsigned FillTags = 16;
+
+  typedef struct packed {
+    logic [SlotW-1:0] slot;
+    logic [31:0]      line;
+  } fill_t;
+
+  if (Sets < 4) begin : gen_sets_check
+    $error("irz_spmv_gather: GatherLines must be at least 32");
+  end
+
+  logic        [              Lines-1:0]           valid_q;
+  logic        [              Lines-1:0]           filled_q;
+  logic        [               TagW-1:0]           tag_q          [   Lines];
+  logic        [               PinW-1:0]           pins_q         [   Lines];
+  logic        [               Ways-1:0][Ways-1:0] older_q        [    Sets];
+  logic        [              PortW-1:0]           rot_q;
+
+  // lookup results
+  logic        [           NumPorts-1:0]           grant;
+  logic        [           NumPorts-1:0]           alloc;
+  logic        [              SlotW-1:0]           slot           [NumPorts];
+  logic                                            fill_push;
+  fill_t                                           fill_push_data;
+  logic                                            fill_in_ready;
+  logic                                            fill_valid;
+  fill_t                                           fill_head;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [$clog2(FillDepth+1)-1:0]           fill_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                            fill_issue;
+  logic        [                    1:0]           req_valid_q;
+  irz_rd_req_t                                     req_q          [       2];
+  logic        [                    1:0]           tag_in_ready;
+  logic        [                    1:0]           tag_valid;
+  logic        [              SlotW-1:0]           tag_slot       [       2];
+  logic        [                    1:0]           chan_free;
+  logic                                            chan_sel;
+  logic                                            next_chan_q;
+  logic        [                    1:0]           rsp_take;
+  logic                                            rd_wide;
+  logic                                            write_chan;
+  logic        [           NumBanks-1:0]           bank_req;
+  logic        [           NumBanks-1:0]           bank_we;
+  logic        [               RowW-1:0]           bank_row       [NumBanks];
+  logic        [              BankW-1:0]           bank_wdata     [NumBanks];
+  logic        [              BankW-1:0]           bank_rdata     [NumBanks];
+  logic        [           NumPorts-1:0]           rd_grant;
+  logic        [                    3:0]           lo_bank        [NumPorts];
+  logic        [                    3:0]           hi_bank        [NumPorts];
+  logic        [                    3:0]           lo_bank_q      [NumPorts];
+  logic        [                    3:0]           hi_bank_q      [NumPorts];
+
+  // lookups in rotating priority; a port loses to an earlier port on the same set
+  always_comb begin
+    logic [Sets-1:0] set_used;
+    logic            alloc_used;
+    grant = '0;
+    alloc = '0;
+    set_used = '0;
+    alloc_used = 1'b0;
+    fill_push = 1'b0;
+    fill_push_data = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      slot[p] = '0;
+    end
+    for (int i = 0; i < NumPorts; i++) begin
+      logic [PortW-1:0] p;
+      logic [ SetW-1:0] set;
+      logic [ TagW-1:0] tag;
+      logic [ Ways-1:0] hit;
+      logic [ Ways-1:0] free_way;
+      logic [ Ways-1:0] cand;
+      logic [ WayW-1:0] hit_way;
+      logic [ WayW-1:0] victim;
+      logic             victim_found;
+      p = rot_q + PortW'(i);
+      set = look_line_i[p][SetW-1:0];
+      tag = look_line_i[p][31:SetW];
+      hit_way = '0;
+      victim = '0;
+      victim_found = 1'b0;
+      for (int w = 0; w < Ways; w++) begin
+        hit[w] = valid_q[{set, WayW'(w)}] && (tag_q[{set, WayW'(w)}] == tag);
+        free_way[w] = !valid_q[{set, WayW'(w)}];
+        if (hit[w]) begin
+          hit_way = WayW'(w);
+        end
+      end
+      cand = (|free_way) ? free_way : '0;
+      if (!(|free_way)) begin
+        for (int w = 0; w < Ways; w++) begin
+          cand[w] = (pins_q[{set, WayW'(w)}] == '0);
+        end
+      end
+      // the oldest candidate
+      for (int w = 0; w < Ways; w++) begin
+        logic oldest;
+        oldest = cand[w];
+        for (int v = 0; v < Ways; v++) begin
+          if ((v != w) && cand[v] && !older_q[set][w][v]) begin
+            oldest = 1'b0;
+          end
+        end
+        if (oldest) begin
+          victim = WayW'(w);
+          victim_found = 1'b1;
+        end
+      end
+      if (look_valid_i[p] && !set_used[set]) begin
+        set_used[set] = 1'b1;
+        if (|hit) begin
+          grant[p] = 1'b1;
+          slot[p]  = {set, hit_way};
+        end else if (victim_found && !alloc_used && fill_in_ready) begin
+          alloc_used = 1'b1;
+          grant[p] = 1'b1;
+          alloc[p] = 1'b1;
+          slot[p] = {set, victim};
+          fill_push = 1'b1;
+          fill_push_data = '{slot: {set, victim}, line: look_line_i[p]};
+        end
+      end
+    end
+  end
+
+  assign look_grant_o = grant & ~{NumPorts{clear_i}};
+  assign look_slot_o  = slot;
+
+  // directory state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      filled_q <= '0;
+      rot_q <= '0;
+      for (int l = 0; l < Lines; l++) begin
+        tag_q[l]  <= '0;
+        pins_q[l] <= '0;
+      end
+      for (int s = 0; s < Sets; s++) begin
+        for (int w = 0; w < Ways; w++) begin
+          for (int v = 0; v < Ways; v++) begin
+            older_q[s][w][v] <= (w < v);
+          end
+        end
+      end
+    end else if (clear_i) begin
+      valid_q  <= '0;
+      filled_q <= '0;
+      for (int l = 0; l < Lines; l++) begin
+        pins_q[l] <= '0;
+      end
+    end else begin
+      rot_q <= rot_q + 1'b1;
+      if (fill_valid_o) begin
+        filled_q[fill_slot_o] <= 1'b1;
+      end
+      // pin counts change only on the lines named by this cycle's grants
+      for (int p = 0; p < 2 * NumPorts; p++) begin
+        logic [SlotW-1:0] line;
+        logic             touched;
+        logic [ PinW-1:0] up;
+        logic [ PinW-1:0] down;
+        line = (p < NumPorts) ? slot[p] : rd_slot_i[p-NumPorts];
+        touched = (p < NumPorts) ? grant[p] : rd_grant_o[p-NumPorts];
+        up = '0;
+        down = '0;
+        for (int q = 0; q < NumPorts; q++) begin
+          if (grant[q] && (slot[q] == line)) begin
+            up = up + 1'b1;
+          end
+          if (rd_grant_o[q] && (rd_slot_i[q] == line)) begin
+            down = down + 1'b1;
+          end
+        end
+        if (touched) begin
+          pins_q[line] <= pins_q[line] + up - down;
+        end
+      end
+      for (int p = 0; p < NumPorts; p++) begin
+        if (grant[p]) begin
+          logic [SetW-1:0] set;
+          logic [WayW-1:0] way;
+          set = slot[p][SlotW-1:WayW];
+          way = slot[p][WayW-1:0];
+          for (int v = 0; v < Ways; v++) begin
+            if (v != int'(way)) begin
+              older_q[set][way][v] <= 1'b0;
+              older_q[set][v][way] <= 1'b1;
+            end
+          end
+        end
+        if (alloc[p]) begin
+          valid_q[slot[p]] <= 1'b1;
+          filled_q[slot[p]] <= 1'b0;
+          tag_q[slot[p]] <= look_line_i[p][31:SetW];
+        end
+      end
+    end
+  end
+
+  assign filled_o = filled_q;
+
+  // fill requests
+  irz_fifo #(
+      .T    (fill_t),
+      .Depth(FillDepth)
+  ) u_fill_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (clear_i),
+      .in_valid_i (fill_push && !clear_i),
+      .in_ready_o (fill_in_ready),
+      .in_data_i  (fill_push_data),
+      .out_valid_o(fill_valid),
+      .out_ready_i(fill_issue),
+      .out_data_o (fill_head),
+      .count_o    (fill_count)
+  );
+
+
+  // alternate the two channels
+  for (genvar c = 0; c < 2; c++) begin : gen_chan
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [$clog2(FillTags+1)-1:0] tag_count;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign chan_free[c] = (!req_valid_q[c] || rd_req_ready_i[c]) && tag_in_ready[c];
+
+    irz_fifo_ram #(
+        .T    (logic [SlotW-1:0]),
+        .Depth(FillTags)
+    ) u_tags (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (clear_i),
+        .in_valid_i (fill_issue && (chan_sel == c[0])),
+        .in_ready_o (tag_in_ready[c]),
+        .in_data_i  (fill_head.slot),
+        .out_valid_o(tag_valid[c]),
+        .out_ready_i(rsp_take[c]),
+        .out_data_o (tag_slot[c]),
+        .count_o    (tag_count)
+    );
+
+    assign rd_req_valid_o[c] = req_valid_q[c];
+    assign rd_req_o[c] = req_q[c];
+  end
+
+  assign chan_sel   = chan_free[next_chan_q] ? next_chan_q : !next_chan_q;
+  assign fill_issue = fill_valid && (|chan_free) && !clear_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q <= '0;
+      next_chan_q <= 1'b0;
+      for (int c = 0; c < 2; c++) begin
+        req_q[c] <= '0;
+      end
+    end else if (clear_i) begin
+      req_valid_q <= '0;
+    end else begin
+      for (int c = 0; c < 2; c++) begin
+        if (fill_issue && (chan_sel == c[0])) begin
+          req_valid_q[c] <= 1'b1;
+          req_q[c] <= '{addr: desc_x(cmd_i.desc) + {26'd0, fill_head.line, 6'd0}, len: 2'd0};
+        end else if (rd_req_ready_i[c]) begin
+          req_valid_q[c] <= 1'b0;
+        end
+      end
+      if (fill_issue) begin
+        next_chan_q <= !chan_sel;
+      end
+    end
+  end
+
+  assign rd_wide = (irz_dtype_e'(cmd_i.desc.dtype) == TypeFp64);
+
+  // one fill write per cycle, ahead of every read
+  assign write_chan = rd_rsp_valid_i[0] ? 1'b0 : 1'b1;
+  assign rsp_take[0] = rd_rsp_valid_i[0] && !clear_i;
+  assign rsp_take[1] = rd_rsp_valid_i[1] && !rd_rsp_valid_i[0] && !clear_i;
+  assign rd_rsp_ready_o = {!rd_rsp_valid_i[0] || clear_i, 1'b1};
+  assign fill_valid_o = |rsp_take;
+  assign fill_slot_o = tag_slot[write_chan];
+
+  // data banks
+
+  // slot {set, way}: the two low set bits pick the bank group
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [RowW-1:0] row_of(logic [SlotW-1:0] slot_bits);
+    return {slot_bits[SlotW-1:WayW+2], slot_bits[WayW-1:0]};
+  endfunction
+
+  function automatic logic [1:0] group_of(logic [SlotW-1:0] slot_bits);
+    return slot_bits[WayW+1:WayW];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      lo_bank[p] = {group_of(rd_slot_i[p]), rd_off_i[p][5:4]};
+      hi_bank[p] = {group_of(rd_slot_i[p]), rd_off_i[p][5:4] | 2'(rd_wide)};
+    end
+  end
+
+  always_comb begin
+    logic [NumBanks-1:0] used;
+    logic [         3:0] fill_bank;
+    logic [   PortW-1:0] port;
+    bank_req = '0;
+    bank_we = '0;
+    rd_grant = '0;
+    used = '0;
+    fill_bank = '0;
+    port = '0;
+    for (int b = 0; b < NumBanks; b++) begin
+      bank_row[b]   = '0;
+      bank_wdata[b] = '0;
+    end
+    if (fill_valid_o) begin
+      for (int j = 0; j < 4; j++) begin
+        fill_bank = {group_of(fill_slot_o), 2'(j)};
+        used[fill_bank] = 1'b1;
+        bank_req[fill_bank] = 1'b1;
+        bank_we[fill_bank] = 1'b1;
+        bank_row[fill_bank] = row_of(fill_slot_o);
+        bank_wdata[fill_bank] = rd_rsp_i[write_chan].data[BankW*j+:BankW];
+      end
+    end
+    for (int i = 0; i < NumPorts; i++) begin
+      port = rot_q + PortW'(i);
+      if (rd_valid_i[port] && !used[lo_bank[port]] && !used[hi_bank[port]] && !clear_i) begin
+        rd_grant[port] = 1'b1;
+        used[lo_bank[port]] = 1'b1;
+        used[hi_bank[port]] = 1'b1;
+        bank_req[lo_bank[port]] = 1'b1;
+        bank_req[hi_bank[port]] = 1'b1;
+        bank_row[lo_bank[port]] = row_of(rd_slot_i[port]);
+        bank_row[hi_bank[port]] = row_of(rd_slot_i[port]);
+      end
+    end
+  end
+
+  assign rd_grant_o = rd_grant;
+
+  for (genvar b = 0; b < NumBanks; b++) begin : gen_bank
+    irz_ram_sp #(
+        .Width(BankW),
+        .Depth(BankDepth)
+    ) u_bank (
+        .clk_i  (clk_i),
+        .req_i  (bank_req[b]),
+        .we_i   (bank_we[b]),
+        .addr_i (bank_row[b]),
+        .wdata_i(bank_wdata[b]),
+        .rdata_o(bank_rdata[b])
+    );
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < NumPorts; p++) begin
+      if (rd_grant[p]) begin
+        lo_bank_q[p] <= lo_bank[p];
+        hi_bank_q[p] <= hi_bank[p];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      rd_data_o[p] = {bank_rdata[hi_bank_q[p]], bank_rdata[lo_bank_q[p]]};
+    end
+  end
+
+  assign busy_o = fill_valid || (|req_valid_q) || (|tag_valid);
+
+`ifndef SYNTHESIS
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_port_checks
+    property p_read_filled;
+      @(posedge clk_i) disable iff (!rst_ni || clear_i)
+      rd_valid_i[p] |-> valid_q[rd_slot_i[p]] && filled_q[rd_slot_i[p]];
+    endproperty
+    assert property (p_read_filled);
+
+    property p_read_pinned;
+      @(posedge clk_i) disable iff (!rst_ni || clear_i) rd_valid_i[p] |-> pins_q[rd_slot_i[p]] != '0;
+    endproperty
+    assert property (p_read_pinned);
+  end
+
+  for (genvar c = 0; c < 2; c++) begin : gen_chan_checks
+    property p_fill_rsp_expected;
+      @(posedge clk_i) disable iff (!rst_ni || clear_i) rd_rsp_valid_i[c] |-> tag_valid[c];
+    endproperty
+    assert property (p_fill_rsp_expected);
+  end
+
+  property p_fill_unpinned_victim;
+    @(posedge clk_i) disable iff (!rst_ni || clear_i)
+    fill_push |-> (pins_q[fill_push_data.slot] == '0);
+  endproperty
+  assert property (p_fill_unpinned_victim);
+`endif
+
+endmodule

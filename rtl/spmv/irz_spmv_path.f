@@ -1,0 +1,13 @@
+rtl/arith/irz_arith_delay.sv
+rtl/arith/irz_lzc.sv
+rtl/arith/irz_fma_core.sv
+rtl/arith/irz_fma_fp32.sv
+rtl/arith/irz_fma_fp64.sv
+rtl/spmv/irz_spmv_dispatch.sv
+rtl/spmv/irz_spmv_idx_buf.sv
+rtl/spmv/irz_spmv_stage.sv
+rtl/spmv/irz_spmv_unit.sv
+rtl/spmv/irz_spmv_gather.sv
+rtl/spmv/irz_spmv_scale.sv
+rtl/spmv/irz_spmv_ywrite.sv
+rtl/spmv/irz_spmv_path.sv

@@ -1,0 +1,334 @@
+module irz_spgemm_top #(
+    parameter irz_pkg::irz_cfg_t Cfg = irz_pkg::IrzDefaultCfg,
+    parameter type apb_req_t = irz_pkg::apb_req_t,
+    parameter type apb_rsp_t = irz_pkg::apb_rsp_t,
+    parameter type rd_req_t = irz_pkg::axi_rd_req_t,
+    parameter type rd_rsp_t = irz_pkg::axi_rd_rsp_t,
+    parameter type wr_req_t = irz_pkg::axi_wr_req_t,
+    parameter type wr_rsp_t = irz_pkg::axi_wr_rsp_t
+) (
+    input  logic     clk_i,
+    input  logic     rst_ni,
+    input  apb_req_t apb_req_i,
+    output apb_rsp_t apb_rsp_o,
+    output rd_req_t  axi_rd_req_o[4],
+    input  rd_rsp_t  axi_rd_rsp_i[4],
+    output wr_req_t  axi_wr_req_o[2],
+    input  wr_rsp_t  axi_wr_rsp_i[2],
+    output logic     irq_o
+);
+
+  import irz_pkg::*;
+
+  localparam int unsigned NumUnits = Cfg.NumUnits;
+  localparam int unsigned NumErrSources = 3;
+  localparam int unsigned ErrRead = 0;
+  localparam int unsigned ErrWrite = 1;
+  localparam int unsigned ErrMeta = 2;
+  localparam logic [7:0] OpcodeMask = 8'b0000_0010;
+
+  if (Cfg.NumRdPorts != 4 || Cfg.NumWrPorts != 2) begin : gen_port_check
+    $error("irz_spgemm_top: the port lists are fixed at four read and two write ports");
+  end
+
+  logic rst_n;
+
+  // command broadcast
+  logic cmd_start;
+  irz_cmd_t cmd;
+  logic kill;
+  logic units_idle;
+  logic [NumErrSources-1:0] err_valid;
+  irz_err_t err[NumErrSources];
+  logic flag_invalid;
+  logic flag_overflow;
+
+  // unit status
+  logic rd_idle;
+  logic wr_idle;
+  logic meta_idle;
+  logic spmv_idle;
+  logic array_idle;
+  logic spmv_flag_invalid;
+  logic spmv_flag_overflow;
+  logic array_flag_invalid;
+  logic array_flag_overflow;
+
+  // records
+  logic rec_valid;
+  logic rec_ready;
+  irz_rec_req_t rec;
+  logic rec_done;
+  logic rec_err;
+
+  // read clients
+  logic [NumRdClients-1:0] rd_req_valid;
+  logic [NumRdClients-1:0] rd_req_ready;
+  irz_rd_req_t rd_req[NumRdClients];
+  logic [NumRdClients-1:0] rd_rsp_valid;
+  logic [NumRdClients-1:0] rd_rsp_ready;
+  irz_rd_rsp_t rd_rsp[NumRdClients];
+
+  // write clients
+  logic [NumWrClients-1:0] wr_valid;
+  logic [NumWrClients-1:0] wr_ready;
+  irz_wr_beat_t wr_beat[NumWrClients];
+
+  // spmv links
+  logic spmv_row_valid;
+  logic spmv_row_ready;
+  irz_spmv_row_t spmv_row;
+  logic spmv_idx_req_valid;
+  logic spmv_idx_req_ready;
+  irz_spmv_idx_req_t spmv_idx_req;
+  logic spmv_idx_valid;
+  logic spmv_idx_ready;
+  irz_spmv_idx_beat_t spmv_idx;
+  logic [NumUnits-1:0] prod_valid;
+  logic [NumUnits-1:0] prod_ready;
+  irz_spmv_prod_t prod[NumUnits];
+  logic [RawVecW-1:0] prod_sum[NumUnits];
+  logic [NumUnits-1:0] res_valid;
+  irz_spmv_sum_t res[NumUnits];
+
+  // reset
+  irz_rst_sync u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  // command processor
+  irz_cmd_proc #(
+      .Cfg          (Cfg),
+      .apb_req_t    (apb_req_t),
+      .apb_rsp_t    (apb_rsp_t),
+      .NumErrSources(NumErrSources),
+      .OpcodeMask   (OpcodeMask)
+  ) u_cmd_proc (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .apb_req_i      (apb_req_i),
+      .apb_rsp_o      (apb_rsp_o),
+      .irq_o          (irq_o),
+      .cmd_start_o    (cmd_start),
+      .cmd_o          (cmd),
+      .kill_o         (kill),
+      .units_idle_i   (units_idle),
+      .err_valid_i    (err_valid),
+      .err_i          (err),
+      .flag_invalid_i (flag_invalid),
+      .flag_overflow_i(flag_overflow),
+      .count_i        ('0),
+      .result_i       ('0),
+      .cap_overflow_i (1'b0),
+      .rec_valid_o    (rec_valid),
+      .rec_ready_i    (rec_ready),
+      .rec_o          (rec),
+      .rec_done_i     (rec_done),
+      .rec_err_i      (rec_err)
+  );
+
+  assign units_idle = rd_idle && wr_idle && meta_idle && spmv_idle && array_idle;
+  assign flag_invalid = spmv_flag_invalid || array_flag_invalid;
+  assign flag_overflow = spmv_flag_overflow || array_flag_overflow;
+
+  // read engine
+  irz_rd_engine #(
+      .Cfg       (Cfg),
+      .axi_req_t (rd_req_t),
+      .axi_rsp_t (rd_rsp_t),
+      .NumClients(NumRdClients)
+  ) u_rd_engine (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .kill_i     (kill),
+      .idle_o     (rd_idle),
+      .err_valid_o(err_valid[ErrRead]),
+      .err_o      (err[ErrRead]),
+      .req_valid_i(rd_req_valid),
+      .req_ready_o(rd_req_ready),
+      .req_i      (rd_req),
+      .rsp_valid_o(rd_rsp_valid),
+      .rsp_ready_i(rd_rsp_ready),
+      .rsp_o      (rd_rsp),
+      .axi_req_o  (axi_rd_req_o),
+      .axi_rsp_i  (axi_rd_rsp_i)
+  );
+
+  // write engine
+  irz_wr_engine #(
+      .Cfg       (Cfg),
+      .axi_req_t (wr_req_t),
+      .axi_rsp_t (wr_rsp_t),
+      .NumClients(NumWrClients)
+  ) u_wr_engine (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .cmd_start_i (cmd_start),
+      .cmd_i       (cmd),
+      .kill_i      (kill),
+      .idle_o      (wr_idle),
+      .err_valid_o (err_valid[ErrWrite]),
+      .err_o       (err[ErrWrite]),
+      .beat_valid_i(wr_valid),
+      .beat_ready_o(wr_ready),
+      .beat_i      (wr_beat),
+      .rec_valid_i (rec_valid),
+      .rec_ready_o (rec_ready),
+      .rec_i       (rec),
+      .rec_done_o  (rec_done),
+      .rec_err_o   (rec_err),
+      .rec_idle_o  (),
+      .axi_req_o   (axi_wr_req_o),
+      .axi_rsp_i   (axi_wr_rsp_i)
+  );
+
+  // metadata fetcher
+  irz_meta_fetch #(
+      .Cfg(Cfg)
+  ) u_meta_fetch (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_n),
+      .cmd_start_i         (cmd_start),
+      .cmd_i               (cmd),
+      .kill_i              (kill),
+      .idle_o              (meta_idle),
+      .err_valid_o         (err_valid[ErrMeta]),
+      .err_o               (err[ErrMeta]),
+      .row_rd_req_valid_o  (rd_req_valid[RdMetaRow]),
+      .row_rd_req_ready_i  (rd_req_ready[RdMetaRow]),
+      .row_rd_req_o        (rd_req[RdMetaRow]),
+      .row_rd_rsp_valid_i  (rd_rsp_valid[RdMetaRow]),
+      .row_rd_rsp_ready_o  (rd_rsp_ready[RdMetaRow]),
+      .row_rd_rsp_i        (rd_rsp[RdMetaRow]),
+      .idx_rd_req_valid_o  (rd_req_valid[RdMetaIdx]),
+      .idx_rd_req_ready_i  (rd_req_ready[RdMetaIdx]),
+      .idx_rd_req_o        (rd_req[RdMetaIdx]),
+      .idx_rd_rsp_valid_i  (rd_rsp_valid[RdMetaIdx]),
+      .idx_rd_rsp_ready_o  (rd_rsp_ready[RdMetaIdx]),
+      .idx_rd_rsp_i        (rd_rsp[RdMetaIdx]),
+      .spmv_row_valid_o    (spmv_row_valid),
+      .spmv_row_ready_i    (spmv_row_ready),
+      .spmv_row_o          (spmv_row),
+      .spmv_idx_req_valid_i(spmv_idx_req_valid),
+      .spmv_idx_req_ready_o(spmv_idx_req_ready),
+      .spmv_idx_req_i      (spmv_idx_req),
+      .spmv_idx_valid_o    (spmv_idx_valid),
+      .spmv_idx_ready_i    (spmv_idx_ready),
+      .spmv_idx_o          (spmv_idx)
+  );
+
+  // spmv path
+  irz_spmv_path #(
+      .Cfg(Cfg)
+  ) u_spmv_path (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .cmd_start_i        (cmd_start),
+      .cmd_i              (cmd),
+      .kill_i             (kill),
+      .idle_o             (spmv_idle),
+      .flag_invalid_o     (spmv_flag_invalid),
+      .flag_overflow_o    (spmv_flag_overflow),
+      .row_valid_i        (spmv_row_valid),
+      .row_ready_o        (spmv_row_ready),
+      .row_i              (spmv_row),
+      .idx_req_valid_o    (spmv_idx_req_valid),
+      .idx_req_ready_i    (spmv_idx_req_ready),
+      .idx_req_o          (spmv_idx_req),
+      .idx_valid_i        (spmv_idx_valid),
+      .idx_ready_o        (spmv_idx_ready),
+      .idx_i              (spmv_idx),
+      .a_rd_req_valid_o   (rd_req_valid[RdSpmvA3:RdSpmvA0]),
+      .a_rd_req_ready_i   (rd_req_ready[RdSpmvA3:RdSpmvA0]),
+      .a_rd_req_o         (rd_req[RdSpmvA0:RdSpmvA3]),
+      .a_rd_rsp_valid_i   (rd_rsp_valid[RdSpmvA3:RdSpmvA0]),
+      .a_rd_rsp_ready_o   (rd_rsp_ready[RdSpmvA3:RdSpmvA0]),
+      .a_rd_rsp_i         (rd_rsp[RdSpmvA0:RdSpmvA3]),
+      .x_rd_req_valid_o   (rd_req_valid[RdGather1:RdGather0]),
+      .x_rd_req_ready_i   (rd_req_ready[RdGather1:RdGather0]),
+      .x_rd_req_o         (rd_req[RdGather0:RdGather1]),
+      .x_rd_rsp_valid_i   (rd_rsp_valid[RdGather1:RdGather0]),
+      .x_rd_rsp_ready_o   (rd_rsp_ready[RdGather1:RdGather0]),
+      .x_rd_rsp_i         (rd_rsp[RdGather0:RdGather1]),
+      .yold_rd_req_valid_o(rd_req_valid[RdYOld]),
+      .yold_rd_req_ready_i(rd_req_ready[RdYOld]),
+      .yold_rd_req_o      (rd_req[RdYOld]),
+      .yold_rd_rsp_valid_i(rd_rsp_valid[RdYOld]),
+      .yold_rd_rsp_ready_o(rd_rsp_ready[RdYOld]),
+      .yold_rd_rsp_i      (rd_rsp[RdYOld]),
+      .spmv_valid_o       (prod_valid),
+      .spmv_ready_i       (prod_ready),
+      .spmv_prod_o        (prod),
+      .spmv_sum_o         (prod_sum),
+      .spmv_res_valid_i   (res_valid),
+      .spmv_res_i         (res),
+      .y_wr_valid_o       (wr_valid[WrSpmvY]),
+      .y_wr_ready_i       (wr_ready[WrSpmvY]),
+      .y_wr_o             (wr_beat[WrSpmvY])
+  );
+
+  // block multiply array; the spgemm side waits for the accumulator and dispatcher
+  irz_bjob_t bjob_none[NumUnits];
+  logic [AccBlockW-1:0] acc_none[NumUnits];
+
+  for (genvar unit = 0; unit < NumUnits; unit++) begin : gen_spgemm_idle
+    assign bjob_none[unit] = '0;
+    assign acc_none[unit] = '0;
+  end
+
+  irz_block_array #(
+      .Cfg(Cfg)
+  ) u_block_array (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .cmd_start_i     (cmd_start),
+      .cmd_i           (cmd),
+      .kill_i          (kill),
+      .idle_o          (array_idle),
+      .spmv_valid_i    (prod_valid),
+      .spmv_ready_o    (prod_ready),
+      .spmv_prod_i     (prod),
+      .spmv_sum_i      (prod_sum),
+      .spmv_res_valid_o(res_valid),
+      .spmv_res_o      (res),
+      .grp_valid_i     (1'b0),
+      .grp_ready_o     (),
+      .grp_i           ('0),
+      .bjob_valid_i    ('0),
+      .bjob_ready_o    (),
+      .bjob_i          (bjob_none),
+      .acc_req_valid_o (),
+      .acc_req_ready_i ('1),
+      .acc_req_tag_o   (),
+      .acc_sum_i       (acc_none),
+      .acc_res_valid_o (),
+      .acc_res_o       (),
+      .flag_invalid_o  (array_flag_invalid),
+      .flag_overflow_o (array_flag_overflow)
+  );
+
+  // clients of units not in this build
+  for (genvar client = int'(RdMetaB); client < NumRdClients; client++) begin : gen_rd_unused
+    assign rd_req_valid[client] = 1'b0;
+    assign rd_req[client] = '0;
+    assign rd_rsp_ready[client] = 1'b1;
+  end
+
+  for (genvar client = int'(WrOutAsm); client < NumWrClients; client++) begin : gen_wr_unused
+    assign wr_valid[client] = 1'b0;
+    assign wr_beat[client] = '0;
+  end
+
+`ifndef SYNTHESIS
+  a_no_start_while_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_n) cmd_start |-> units_idle)
+  else $error("command started while a unit was busy");
+
+  a_kill_not_at_start :
+  assert property (@(posedge clk_i) disable iff (!rst_n) cmd_start |-> !kill)
+  else $error("command started during a kill");
+`endif
+
+endmodule
