@@ -49,7 +49,8 @@ column says whether that test exists in this repository today.
      - Dense outputs are clipped to the matrix with byte strobes on edge beats. SPMM drains only the
        column blocks below ceil(ncols/4) and masks padding columns. The +0 padding rule applies to
        BCSR outputs only.
-     - Top-level SPMV with m = 5 and guard bytes around y (present). SPMM with ncols = 130 and
+     - Top-level ``spmv_clip_m5_fp64``, ``spmv_clip_m5_fp32``, ``spmv_clip_m5_bf16`` and
+       ``spmv_clip_m5_int8`` with guard bytes around y (present, passing). SPMM with ncols = 130 and
        ldc = ncols or ldc > ncols: generated, not run.
    * - R5
      - Queue 7 is aborted while queue 2's SPGEMM takes an SLVERR. The kill dropped queue 7's ABORTED
@@ -58,8 +59,9 @@ column says whether that test exists in this repository today.
      - serious
      - Records use their own write channel and outstanding counter, exempt from kill and from the
        per-command B count. A record write error goes to the error register and the error interrupt.
-     - Top-level SLVERR in mid-SPMV while another queue with pending descriptors is aborted, one record
-       per committed descriptor (present). The SPGEMM form is generated, not run.
+     - Top-level ``queue_read_error_abort``: SLVERR in mid-SPMV while another queue with pending
+       descriptors is aborted, one record per committed descriptor (present, passing). The SPGEMM form
+       is generated, not run.
    * - R6
      - Each SpMV A block was written into and read from a single-port staging RAM, 1.5 accesses per
        cycle, capping a unit at 0.5 blocks per cycle (53% useful beats). A slow context also blocked
@@ -67,15 +69,15 @@ column says whether that test exists in this repository today.
      - serious
      - Staging is 32 KB of 1R1W RAM per unit, and A requests are issued only against staging slots
        already reserved.
-     - SPMV performance test (80% of peak read beats useful).
+     - Top-level ``spmv_perf_fp32_8192`` (present, failing: see the known issues).
    * - R7
      - Each port's reorder buffer returned one beat per cycle, so four in-order A channels whose heads
        sit on random ports saturated near 2.6 beats per cycle (68% of peak).
      - serious
      - Each port's reorder buffer is four 1R1W banks by beat position, serving up to four clients in
        one cycle.
-     - SPMV performance test, and the read-engine unit test with four channels whose heads collide on
-       one port.
+     - Read-engine unit test ``rd_collide_one_port`` (present, passing) and top-level
+       ``spmv_perf_fp32_8192`` (present, failing).
    * - R8
      - CONVERT CSR to BCSR4, FP32, on the SPMV matrix needs 1.02 write beats per nonzero, so one write
        channel gives 0.976 nonzeros per cycle.
@@ -107,8 +109,8 @@ column says whether that test exists in this repository today.
      - moderate
      - A dropped window write sets a sticky drop flag. A doorbell returns PSLVERR and commits nothing
        when the ring is full or the flag is set, and clears the flag.
-     - Command-processor unit test and top-level case filling a ring past full, then freeing a slot,
-       checking that no extra or mixed command runs.
+     - Command-processor unit test ``full_ring_drop_flag`` and top-level ``queue_ring_full_drop``
+       (present, passing).
    * - R12
      - B's row pointers are malformed only in rows that A never references. The design completes OK
        while a model checking the whole array reports BAD_ROWPTR.
@@ -120,7 +122,7 @@ column says whether that test exists in this repository today.
      - SpMV x reads. Four random 16-byte reads per cycle on 8 single-port banks load the banks to 91%.
      - moderate
      - The gather cache has 16 single-port banks interleaved on x-block address bits.
-     - SPMV performance test.
+     - Top-level ``spmv_perf_fp32_8192`` (present, failing).
    * - S1
      - A ring is full and the host writes words 0 to 15, which are dropped and set the drop flag. A
        slot frees, still holding an old descriptor, and words 16 to 31 are accepted. The doorbell is
@@ -129,7 +131,8 @@ column says whether that test exists in this repository today.
      - serious
      - Each queue keeps a mask of the window words accepted since the last doorbell. A doorbell
        commits only with all 32 bits set, and every doorbell clears the mask.
-     - Command-processor unit test of the retried doorbell, and the top-level retry case.
+     - Command-processor unit test ``retry_rejected_doorbell`` and top-level ``queue_ring_full_drop``
+       (present, passing).
    * - S2
      - The completion ring had only a base and a size, so the engine could not tell that it was full.
        With 8 records and a slow consumer the ninth record overwrote the first before it was read.
@@ -137,4 +140,5 @@ column says whether that test exists in this repository today.
      - Each queue has a completion read index written by software. A record slot is reserved before a
        descriptor is dispatched or aborted, and a queue with a full completion ring is skipped by
        arbitration.
-     - Command-processor unit test and top-level case with a slow record consumer.
+     - Command-processor unit test ``completion_ring_flow`` and top-level ``queue_cpl_ring_full``
+       (present, passing).

@@ -65,11 +65,16 @@ at the end of its row, at most ``Cfg.Lookahead`` indices each, and it reserves t
 before the request leaves. Each context has 2 ``Cfg.Lookahead`` entries (128 at the default
 configuration, 32 in the test configuration), so a full-granule request leaves at least 64 indices
 still queued, and indices run up to 128 blocks ahead of the product issue. Long requests keep the
-index traffic within the RdMetaIdx ID quota. Index beats return to the unit, which
-queues up to 16 index beats, so a burst for one unit never holds up the delivery to the others, and
-looks up one index per cycle in the gather cache and writes the cache slot, the x offset in the line
-and an edge-block flag into the context's ring in a 1R1W RAM. The head entry of every context sits in
-flops, together with an x-present bit that follows the fills.
+index traffic within the RdMetaIdx ID quota. Index beats return to the unit, which queues up to 64
+index beats and looks up one index per cycle in the gather cache and writes the cache slot, the x
+offset in the line and an edge-block flag into the context's ring in a 1R1W RAM. The head entry of
+every context sits in flops, together with an x-present bit that follows the fills.
+
+A request is issued only while at least 8 beats of the unit's beat queue are unreserved, and it
+reserves its own beats (one to four). The reservation is counted in the cycle after the pick, so the
+margin covers the request picked in between. A beat is released when its last index is looked up.
+Every returning beat therefore finds room, and the fetcher never holds the shared beat delivery for
+a unit that has fallen behind.
 
 A values are requested per context in bursts of up to 4 beats inside one granule through the unit's
 A channel, and only when the staging words for the whole burst are free. The staging RAM of a unit
@@ -80,7 +85,9 @@ the row that uses it has been read out. Responses are written in the order of th
 so a slow context never blocks the channel.
 
 A context is ready when its head entry and its x line are present, the staging words of its next
-block have arrived and it has no product in flight. Each unit picks one ready context per cycle
+block have arrived and it has no product in flight. A context whose sum returns in the current cycle
+counts as having no product in flight unless that sum closes its row, because the next product reads
+the sum only after its multiply stages. Each unit picks one ready context per cycle
 round-robin. The pick reads the staging word (two consecutive words for FP64) and the gather bank in
 the next cycle and places the product in a 3-entry output queue.
 
@@ -356,9 +363,13 @@ Results
      - pass
    * - throughput, FP32, 8,192 square, 7.7% of blocks present (322,503 blocks), default
        configuration, memory latency 300 to 400 cycles, no stalls
-     - 111,285 cycles, 0.724 blocks per cycle per unit
+     - 105,554 cycles, 0.764 blocks per cycle per unit
 
 The throughput case misses the 0.8 blocks per cycle per unit that the 80% useful-beat target needs
-(107,000 cycles). The remaining loss is in the delivery of index beats, which is shared by the four
-units and waits whenever the unit that owns the next beat has a full beat queue.
+(about 100,800 cycles for this matrix). The index beat delivery no longer waits. At unit 0 about 12.4
+of the 16 contexts have a product in flight, and a product takes about 16 cycles from the pick to
+its returned sum with the array model of the testbench. About 3 contexts are without a head entry,
+nearly all of them before the first block of their row, because the first indices of a row take a
+full memory latency to arrive. Closing the gap needs a context to fetch the indices of its next row
+before the current row finishes.
 

@@ -24,7 +24,7 @@ import time
 
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wall", "--x-initial", "unique", "--x-assign",
-    "unique", "--hierarchical", "-Wno-fatal", "-j", "2", "-CFLAGS", "-O1"
+    "unique", "-Wno-fatal", "-j", "2", "-CFLAGS", "-O1"
 ]
 
 
@@ -126,7 +126,9 @@ def build(root, bench):
         for path in ("rtl/lint/verilator.vlt", "dv/lint/tb.vlt")
         if os.path.exists(os.path.join(root, path))
     ]
-    command = (["verilator"] + VERILATOR_FLAGS +
+    # the top verilates the block unit once for its four instances (hier_block in its source)
+    hierarchical = ["--hierarchical"] if name == "top" else []
+    command = (["verilator"] + VERILATOR_FLAGS + hierarchical +
                ["--top-module", top, "-Mdir", build_dir, "-o", "V" + top] + waivers + files)
     timeout = int(os.environ.get("BUILD_TIMEOUT", "1800"))
     with open(log_path, "w") as log:

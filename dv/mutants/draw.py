@@ -151,12 +151,14 @@ def main():
     parser.add_argument("--count", type=int, required=True)
     parser.add_argument("--test")
     parser.add_argument("--list", help="RTL file list, if not found from the unit name")
+    parser.add_argument("--bench", help="unit testbench whose tests cover the unit (default: the unit)")
     parser.add_argument("--table", default=os.path.join(HERE, "mutants.tsv"))
     args = parser.parse_args()
 
-    results_path = os.path.join(ROOT, "build", "unit-" + args.unit, "results.json")
+    bench = args.bench or args.unit
+    results_path = os.path.join(ROOT, "build", "unit-" + bench, "results.json")
     if not os.path.exists(results_path):
-        sys.exit("no test results for %s: run make test-unit UNIT=%s first" % (args.unit, args.unit))
+        sys.exit("no test results for %s: run make test-unit UNIT=%s first" % (bench, bench))
     with open(results_path) as handle:
         results = json.load(handle)
     if not results or any(status != "pass" for status in results.values()):
@@ -164,7 +166,7 @@ def main():
 
     test = args.test
     if not test:
-        with open(os.path.join(ROOT, "dv", "unit", args.unit, "tests.txt")) as handle:
+        with open(os.path.join(ROOT, "dv", "unit", bench, "tests.txt")) as handle:
             test = next(line.split()[0] for line in handle if line.strip())
 
     if not os.path.exists(args.table):

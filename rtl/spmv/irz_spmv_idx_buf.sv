@@ -19,7 +19,10 @@ module irz_spmv_idx_buf #(
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic                        [irz_pkg::IdxCountW-1:0] reserve_count_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                        [               LookW:0] free_o         [NumCtx],
+    output logic                        [               LookW:0] free_o              [NumCtx],
+    input  logic                                                 beat_reserve_valid_i,
+    input  logic                        [                   2:0] beat_reserve_beats_i,
+    output logic                                                 beat_room_o,
     // index beats of this unit
     input  logic                                                 beat_valid_i,
     output logic                                                 beat_ready_o,
@@ -34,8 +37,8 @@ module irz_spmv_idx_buf #(
     input  logic                        [             SlotW-1:0] fill_slot_i,
     // head entry of every context
     output logic                        [            NumCtx-1:0] head_ready_o,
-    output logic                        [             SlotW-1:0] head_slot_o    [NumCtx],
-    output logic                        [                   5:0] head_off_o     [NumCtx],
+    output logic                        [             SlotW-1:0] head_slot_o         [NumCtx],
+    output logic                        [                   5:0] head_off_o          [NumCtx],
     output logic                        [            NumCtx-1:0] head_edge_o,
     input  logic                                                 head_pop_i,
     input  logic                        [              CtxW-1:0] head_pop_ctx_i
@@ -46,7 +49,8 @@ module irz_spmv_idx_buf #(
   // twice the request size, so a full-granule request leaves as many indices queued
   localparam int unsigned Look = 2 * Cfg.Lookahead;
   localparam int unsigned RamDepth = NumCtx * Look;
-  localparam int unsigned BeatDepth = 16;
+  localparam int unsigned BeatDepth = 64;
+  localparam int unsigned BeatCountW = $clog2(BeatDepth + 1);
 
   typedef struct packed {
     logic [SlotW-1:0] slot;
@@ -67,6 +71,7 @@ module irz_spmv_idx_buf #(
   /* verilator lint_off UNUSEDSIGNAL */
   logic               [$clog2(BeatDepth+1)-1:0] beat_count;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic               [         BeatCountW-1:0] beat_resv_q;
   logic                                         mid_q;
   logic               [            IdxPosW-1:0] pos_q;
   logic               [            IdxPosW-1:0] pos;
@@ -95,8 +100,22 @@ module irz_spmv_idx_buf #(
   entry_t                                       ram_rdata;
   entry_t                                       load_entry;
 
-  // Index beats queue here so a burst for one unit never holds up the shared delivery of
-  // the others while this unit looks its indices up one per cycle.
+  // Every beat has a slot reserved when its request is issued, so a unit that falls behind
+  // never stalls the index beats shared with the other units.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_resv_q <= '0;
+    end else if (clear_i) begin
+      beat_resv_q <= '0;
+    end else begin
+      beat_resv_q <= beat_resv_q + (beat_reserve_valid_i ? BeatCountW'(beat_reserve_beats_i) : '0) -
+          BeatCountW'(beat_pop);
+    end
+  end
+
+  // the reservation lands a cycle after the request is picked, so room is left for two bursts
+  assign beat_room_o = (beat_resv_q <= BeatCountW'(BeatDepth - 2 * MaxBurstBeats));
+
   irz_fifo_ram #(
       .T    (irz_spmv_idx_beat_t),
       .Depth(BeatDepth)
@@ -282,6 +301,22 @@ module irz_spmv_idx_buf #(
     beat_valid |-> (pos >= beat.first_pos) && (pos <= beat.last_pos);
   endproperty
   assert property (p_pos_in_beat);
+
+  property p_beat_reserved;
+    @(posedge clk_i) disable iff (!rst_ni || clear_i) beat_valid_i |-> beat_ready_o;
+  endproperty
+  assert property (p_beat_reserved);
+
+  property p_beat_resv_bound;
+    @(posedge clk_i) disable iff (!rst_ni) beat_resv_q <= BeatCountW'(BeatDepth);
+  endproperty
+  assert property (p_beat_resv_bound);
+
+  property p_beat_resv_room;
+    @(posedge clk_i) disable iff (!rst_ni || clear_i)
+    beat_reserve_valid_i |-> beat_resv_q <= BeatCountW'(BeatDepth - MaxBurstBeats);
+  endproperty
+  assert property (p_beat_resv_room);
 
   for (genvar c = 0; c < NumCtx; c++) begin : gen_ctx_checks
     property p_resv_bound;

@@ -92,30 +92,34 @@ module irz_spmv_unit #(
   logic              [            NumCtx-1:0] finish_q;
   logic              [            NumCtx-1:0] inflight_q;
   logic              [            NumCtx-1:0] last_q;
-  logic              [           BlkDimW-1:0] row_q           [     NumCtx];
-  logic              [           BlkIdxW-1:0] count_q         [     NumCtx];
-  logic              [           BlkIdxW-1:0] idx_next_q      [     NumCtx];
-  axi_addr_t                                  idx_addr_q      [     NumCtx];
-  logic              [           BlkIdxW-1:0] blk_q           [     NumCtx];
-  logic              [              RelW-1:0] blk_off_q       [     NumCtx];
-  logic              [          RelBeatW-1:0] total_q         [     NumCtx];
+  logic              [           BlkDimW-1:0] row_q             [     NumCtx];
+  logic              [           BlkIdxW-1:0] count_q           [     NumCtx];
+  logic              [           BlkIdxW-1:0] idx_next_q        [     NumCtx];
+  axi_addr_t                                  idx_addr_q        [     NumCtx];
+  logic              [           BlkIdxW-1:0] blk_q             [     NumCtx];
+  logic              [              RelW-1:0] blk_off_q         [     NumCtx];
+  logic              [          RelBeatW-1:0] total_q           [     NumCtx];
 
   // index requests
   logic              [            NumCtx-1:0] idx_want;
-  logic              [         IdxCountW-1:0] idx_take        [     NumCtx];
+  logic              [         IdxCountW-1:0] idx_take          [     NumCtx];
   logic              [            NumCtx-1:0] idx_grant;
   logic              [              CtxW-1:0] idx_grant_ctx;
   logic                                       idx_pick;
   logic                                       idx_req_valid_q;
   irz_spmv_idx_req_t                          idx_req_q;
-  logic              [               LookW:0] look_free       [     NumCtx];
+  logic              [               LookW:0] look_free         [     NumCtx];
+  logic                                       idx_beat_room;
+  logic                                       idx_beats_valid_q;
+  logic              [           IdxPosW-1:0] idx_first_pos;
+  logic              [                   1:0] idx_len;
 
   // heads and staging
   logic              [            NumCtx-1:0] head_ready;
-  logic              [             SlotW-1:0] head_slot       [     NumCtx];
-  logic              [                   5:0] head_off        [     NumCtx];
+  logic              [             SlotW-1:0] head_slot         [     NumCtx];
+  logic              [                   5:0] head_off          [     NumCtx];
   logic              [            NumCtx-1:0] head_edge;
-  logic              [          RelBeatW-1:0] arrived         [     NumCtx];
+  logic              [          RelBeatW-1:0] arrived           [     NumCtx];
   logic                                       stage_read;
   logic              [       CtxW+StageW-1:0] stage_addr;
   axi_data_t                                  stage_data;
@@ -128,6 +132,7 @@ module irz_spmv_unit #(
 
   // issue
   logic              [            NumCtx-1:0] ready;
+  logic              [            NumCtx-1:0] sum_back;
   logic              [            NumCtx-1:0] issue_grant;
   logic              [              CtxW-1:0] issue_ctx;
   logic                                       issue_pick;
@@ -155,7 +160,7 @@ module irz_spmv_unit #(
 
   // sums
   logic              [       MaxSumDelay-1:0] sd_valid_q;
-  logic              [              CtxW-1:0] sd_ctx_q        [MaxSumDelay];
+  logic              [              CtxW-1:0] sd_ctx_q          [MaxSumDelay];
   logic              [       MaxSumDelay-1:0] sd_first_q;
   logic                                       sum_read;
   logic              [              CtxW-1:0] sum_read_ctx;
@@ -216,7 +221,18 @@ module irz_spmv_unit #(
       .advance_i  (idx_pick)
   );
 
-  assign idx_pick = (|idx_want) && (!idx_req_valid_q || idx_req_ready_i) && !clear_i;
+  assign idx_pick = (|idx_want) && idx_beat_room && (!idx_req_valid_q || idx_req_ready_i) &&
+      !clear_i;
+  assign idx_first_pos = idx_addr_q[idx_grant_ctx][5:2];
+  assign idx_len = 2'((IdxCountW'(idx_first_pos) + idx_take[idx_grant_ctx] - 1'b1) >> 4);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idx_beats_valid_q <= 1'b0;
+    end else begin
+      idx_beats_valid_q <= idx_pick;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -225,14 +241,12 @@ module irz_spmv_unit #(
     end else if (clear_i) begin
       idx_req_valid_q <= 1'b0;
     end else if (idx_pick) begin
-      logic [IdxPosW-1:0] first_pos;
-      first_pos = idx_addr_q[idx_grant_ctx][5:2];
       idx_req_valid_q <= 1'b1;
       idx_req_q <= '{
           ctx: SpmvCtxW'(idx_grant_ctx),
           addr: {idx_addr_q[idx_grant_ctx][AxiAddrW-1:6], 6'd0},
-          len: 2'((IdxCountW'(first_pos) + idx_take[idx_grant_ctx] - 1'b1) >> 4),
-          first_pos: first_pos,
+          len: idx_len,
+          first_pos: idx_first_pos,
           count: idx_take[idx_grant_ctx],
           row_start: (idx_next_q[idx_grant_ctx] == '0)
       };
@@ -247,31 +261,34 @@ module irz_spmv_unit #(
   irz_spmv_idx_buf #(
       .Cfg(Cfg)
   ) u_idx_buf (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .clear_i        (clear_i),
-      .cmd_i          (cmd_i),
-      .busy_o         (idx_busy),
-      .reserve_valid_i(idx_pick),
-      .reserve_ctx_i  (idx_grant_ctx),
-      .reserve_count_i(idx_take[idx_grant_ctx]),
-      .free_o         (look_free),
-      .beat_valid_i   (idx_valid_i),
-      .beat_ready_o   (idx_ready_o),
-      .beat_i         (idx_i),
-      .look_valid_o   (look_valid_o),
-      .look_line_o    (look_line_o),
-      .look_grant_i   (look_grant_i),
-      .look_slot_i    (look_slot_i),
-      .filled_i       (filled_i),
-      .fill_valid_i   (fill_valid_i),
-      .fill_slot_i    (fill_slot_i),
-      .head_ready_o   (head_ready),
-      .head_slot_o    (head_slot),
-      .head_off_o     (head_off),
-      .head_edge_o    (head_edge),
-      .head_pop_i     (issue_pick),
-      .head_pop_ctx_i (issue_ctx)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .clear_i             (clear_i),
+      .cmd_i               (cmd_i),
+      .busy_o              (idx_busy),
+      .reserve_valid_i     (idx_pick),
+      .reserve_ctx_i       (idx_grant_ctx),
+      .reserve_count_i     (idx_take[idx_grant_ctx]),
+      .free_o              (look_free),
+      .beat_reserve_valid_i(idx_beats_valid_q),
+      .beat_reserve_beats_i(3'(idx_req_q.len) + 3'd1),
+      .beat_room_o         (idx_beat_room),
+      .beat_valid_i        (idx_valid_i),
+      .beat_ready_o        (idx_ready_o),
+      .beat_i              (idx_i),
+      .look_valid_o        (look_valid_o),
+      .look_line_o         (look_line_o),
+      .look_grant_i        (look_grant_i),
+      .look_slot_i         (look_slot_i),
+      .filled_i            (filled_i),
+      .fill_valid_i        (fill_valid_i),
+      .fill_slot_i         (fill_slot_i),
+      .head_ready_o        (head_ready),
+      .head_slot_o         (head_slot),
+      .head_off_o          (head_off),
+      .head_edge_o         (head_edge),
+      .head_pop_i          (issue_pick),
+      .head_pop_ctx_i      (issue_ctx)
   );
 
   irz_spmv_stage #(
@@ -301,6 +318,14 @@ module irz_spmv_unit #(
       .rd_rsp_i      (a_rsp_i)
   );
 
+  // A context may issue again in the cycle its sum returns, because its running sum is read
+  // only after the multiply stages of the next product.
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      sum_back[c] = spmv_res_valid_i && (res_ctx == CtxW'(c)) && !last_q[c];
+    end
+  end
+
   // ready contexts
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
@@ -308,7 +333,7 @@ module irz_spmv_unit #(
       logic [RelW-1:0] end_byte;
       /* verilator lint_on UNUSEDSIGNAL */
       end_byte = blk_off_q[c] + (RelW'(1) << blk_shift) - RelW'(1);
-      ready[c] = valid_q[c] && !finish_q[c] && !inflight_q[c] && head_ready[c] &&
+      ready[c] = valid_q[c] && !finish_q[c] && (!inflight_q[c] || sum_back[c]) && head_ready[c] &&
           (arrived[c] > end_byte[RelW-1:6]);
     end
   end
@@ -609,7 +634,8 @@ module irz_spmv_unit #(
   assert property (p_assign_nonempty);
 
   property p_one_product_per_ctx;
-    @(posedge clk_i) disable iff (!rst_ni || clear_i) issue_pick |-> !inflight_q[issue_ctx];
+    @(posedge clk_i) disable iff (!rst_ni || clear_i)
+    issue_pick |-> !inflight_q[issue_ctx] || sum_back[issue_ctx];
   endproperty
   assert property (p_one_product_per_ctx);
 `endif
