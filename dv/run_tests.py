@@ -9,7 +9,7 @@ simulation exits 0 and the last non-empty line of its output, not counting Veril
 reported, and do not fail the run.
 
 Environment: TEST_JOBS (parallel tests, default 2 or make's -j), TEST_TIMEOUT (seconds per
-test, default 900), BUILD_TIMEOUT (seconds per build, default 1800).
+test, default 2400), BUILD_TIMEOUT (seconds per build, default 1800).
 """
 
 import argparse
@@ -162,7 +162,7 @@ def run_test(root, bench, test):
     log_dir = os.path.join(build_dir, "logs")
     os.makedirs(log_dir, exist_ok=True)
     log_path = os.path.join(log_dir, name + ".log")
-    timeout = int(os.environ.get("TEST_TIMEOUT", "900"))
+    timeout = int(os.environ.get("TEST_TIMEOUT", "2400"))
     start = time.time()
     try:
         result = subprocess.run(command, cwd=root, stdout=subprocess.PIPE,

@@ -282,7 +282,7 @@ module irz_tb_host (
   task automatic run_action(ref string t[$]);
     logic [31:0] data;
     logic err;
-    int unsigned queue = (t.size() > 1) ? int'(hex(t[1])) : 0;
+    int unsigned queue = (t.size() > 1 && is_hex(t[1])) ? int'(hex(t[1])) : 0;
     case (t[0])
       "cpl": begin
         addr_t base = addr_t'(hex(t[2]));

@@ -139,6 +139,18 @@ package irz_tb_pkg;
     return value;
   endfunction
 
+  // queue fields are hex, but other actions carry names in the same position
+  function automatic bit is_hex(string text);
+    if (text.len() == 0) return 1'b0;
+    for (int i = 0; i < text.len(); i++) begin
+      byte c = text[i];
+      if (!((c >= "0" && c <= "9") || (c >= "a" && c <= "f") || (c >= "A" && c <= "F"))) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
   function automatic int unsigned dec(string text);
     return int'(text.atoi());
   endfunction
