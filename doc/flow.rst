@@ -103,7 +103,7 @@ A test line is a name followed by plusargs. The simulation runs in the repositor
 ``+seed=N`` (1 when absent). A test passes when the simulation exits with status 0 and the last
 non-empty line of its output contains ``PASS``. Verilator's own closing lines, which begin with
 ``- ``, are not counted. A test fails on any other exit, on a build error or a crash, and after
-``TEST_TIMEOUT`` seconds (900 by default). Logs are kept in ``logs/`` under the build folder.
+``TEST_TIMEOUT`` seconds (2400 by default). Logs are kept in ``logs/`` under the build folder.
 
 Tests named in ``dv/tests/known_failing.txt`` (one line each, the name then the reason) are still
 run. When they fail they are listed as ``KNOWN-FAIL`` with their reason, counted apart from the
