@@ -1,7 +1,7 @@
 module arith_tb;
   import irz_pkg::*;
 
-  localparam int unsigned WatchdogCycles = 2_000_000;
+  localparam int unsigned WatchdogCycles = 50_000;
   localparam int unsigned SchedDepth = 64;
 
   logic clk;
