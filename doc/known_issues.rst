@@ -33,6 +33,14 @@ Targets
 
    * - Target
      - Status
+   * - SPMV FP32, 8,192 square from scipy.sparse.random at density 0.5%, at least 80% of peak read
+       beats useful
+     - Missed after two attempts. The first design reached 62.2% (138,373 cycles), the second 72.1%
+       (119,263 cycles, test ``spmv_perf_fp32_8192`` in ``make test``, listed in
+       ``dv/tests/known_failing.txt``). The results of the run are bit-exact. About three of the 16
+       contexts of a unit wait a full memory latency for the first indices of their next row, because
+       a context fetches a row's indices only after its previous row ends. Prefetching the next row's
+       indices and A blocks into a second row record per context is the identified fix.
    * - SPGEMM FP32 banded 4,096 square, block units at least 70% busy
      - not measured, SPGEMM is not built
    * - CONVERT CSR to BCSR4, at least one nonzero per cycle

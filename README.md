@@ -64,7 +64,7 @@ Each figure names the make target that measured it. Targets are those of the req
 
 | figure | result | target | measured by |
 |---|---|---|---|
-| SPMV FP32, 8,192 square, density 0.5%, useful read beats over 4 x cycles | 62.2% (138,373 cycles) | at least 80% | `make test` (test `spmv_perf_fp32_8192`) |
+| SPMV FP32, 8,192 square, density 0.5%, useful read beats over 4 x cycles | 72.1% (119,263 cycles), missed | at least 80% | `make test` (test `spmv_perf_fp32_8192`) |
 | SPGEMM FP32 banded 4,096 square, block units busy | not measured, SPGEMM not built | at least 70% | |
 | CONVERT CSR to BCSR4, nonzeros per cycle | not measured, CONVERT not built | at least 1 | |
 | read engine, beats per cycle per port at 300 + 100 cycles latency | 1.00 on each port | 1 | `make test-unit UNIT=rd_engine` (test `rd_rate_default_cfg`) |
