@@ -57,7 +57,8 @@ its reason. A build passes when neither tool reports a warning.
 Elaboration
 -----------
 
-Yosys reads each build with ``read_slang -D SYNTHESIS --ignore-assertions``, so assertions and
+Yosys reads each build with ``read_slang -D SYNTHESIS --ignore-assertions --unroll-limit=65536``
+(the reset loops of the gather directory exceed the default unroll tally), so assertions and
 simulation-only code are left out, and then runs ``hierarchy -check``, ``proc``, ``flatten`` and
 ``opt_clean``. The build fails on any of the following:
 
@@ -94,9 +95,11 @@ parallel tests is ``TEST_JOBS``, else make's ``-j``, else 2.
 
 A file list may nest other lists with ``-f`` and may hold ``+incdir+`` and ``+define+`` entries.
 ``rtl/common.f`` is always read first and a file named twice is read once. The build is
-``verilator --binary --timing --assert -Wall --x-initial unique --x-assign unique -j 2 -CFLAGS -O1``
-with the waivers of ``rtl/lint/verilator.vlt`` and of ``dv/lint/tb.vlt``, which only covers files
-under ``dv/``.
+``verilator --binary --timing --assert -Wall -Wno-fatal --x-initial unique --x-assign unique -j 2
+-CFLAGS -O1`` with the waivers of ``rtl/lint/verilator.vlt`` and of ``dv/lint/tb.vlt``, which only
+covers files under ``dv/``. Warnings are printed but do not stop a test build, because ``make lint``
+is the check that enforces them on the RTL. The top-level build adds ``--hierarchical``, so the block
+unit is verilated once for its four instances.
 
 A test line is a name followed by plusargs. The simulation runs in the repository root with
 ``+verilator+rand+reset+2`` and ``+verilator+seed+N``, where N is taken from the test's

@@ -59,7 +59,13 @@ Weaknesses
        and FP64 lanes alone meet 2.78 ns with positive slack.
    * - Top-level simulation speed
      - Verilator evaluates the combinational logic of every FMA lane on every cycle, so the top-level
-       testbench runs at a few hundred cycles per second. Long cases dominate the test time.
+       testbench runs at about 200 to 400 cycles per second. The block unit is verilated once for its
+       four instances (``hier_block``), which keeps the build near five minutes.
+   * - CI run time
+     - A full ``.ci/run`` takes about an hour on eight cores, past the ten-minute aim. ``make elab``
+       flattens the whole top, and Yosys's ``check`` pass on it takes about 12 of its 21 minutes. The
+       top-level testbench build and the SPMV performance case take about ten minutes each, and every
+       mutant rebuilds its unit testbench.
    * - Write engine B reordering
      - The write engine uses one AWID per port, so B responses return in order and reordering across
        IDs is not exercised.
