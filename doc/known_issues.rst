@@ -55,8 +55,12 @@ Weaknesses
    * - Item
      - Reason
    * - Synthesis timing of ``irz_block_unit``
-     - Not measured. Synthesis of one block unit had not finished after more than an hour. The FP32
-       and FP64 lanes alone meet 2.78 ns with positive slack.
+     - Not measured. Synthesis of one block unit did not finish in two flat runs (one stopped on
+       inferred memories, the other after more than an hour in ABC) or in a hierarchical run
+       (``make synth TOP=irz_block_unit SYNTH_HIERARCHICAL=1``, stopped after 66 minutes, because the
+       front end gives each of the 80 FMA instances its own module and ABC maps every copy). The FP32
+       and FP64 lanes alone meet 2.78 ns with positive slack, but the operand selection and result
+       paths of the unit between them are not timed.
    * - Top-level simulation speed
      - Verilator evaluates the combinational logic of every FMA lane on every cycle, so the top-level
        testbench runs at about 200 to 400 cycles per second. The block unit is verilated once for its
@@ -76,6 +80,13 @@ Weaknesses
    * - Read engine model check
      - The Murphi model leaves out error responses, per-bank arbitration and cycle timing, and runs
        close to its five-minute limit on a loaded machine.
+   * - SpMV path timing
+     - Not synthesized. The gather directory does a four-port read-modify-write in one cycle, and a
+       context can be picked in the cycle its sum returns. Both are short paths by construction but
+       neither has been timed at 2.78 ns. ``irz_spmv_unit.sv`` is 643 lines, past the split guideline.
+   * - SpMV path unit testbench
+     - It uses a behavioral block array with integer-valued data, so rounding is checked only at the
+       top level against the reference model.
    * - Block array kill
      - The block array has no kill or reset-under-traffic unit test. It is covered only at the top
        level through aborted and failed SPMV commands.
