@@ -67,6 +67,8 @@ Each figure names the make target that measured it. Targets are those of the req
 | SPMV FP32, 8,192 square, density 0.5%, useful read beats over 4 x cycles | 72.1% (119,263 cycles), missed | at least 80% | `make test` (test `spmv_perf_fp32_8192`) |
 | SPGEMM FP32 banded 4,096 square, block units busy | not measured, SPGEMM not built | at least 70% | |
 | CONVERT CSR to BCSR4, nonzeros per cycle | not measured, CONVERT not built | at least 1 | |
+| self-checking tests: seven unit testbenches, 84 top-level cases against the reference model, model self-check | 182 passed, 0 failed, 1 known failing (the performance case) | all pass | `make test` |
+| mutants drawn so far (18 rows over six units) | 17 killed, 1 survivor waived with its reason | every row killed or justified | `make mutants` |
 | read engine, beats per cycle per port at 300 + 100 cycles latency | 1.00 on each port | 1 | `make test-unit UNIT=rd_engine` (test `rd_rate_default_cfg`) |
 | write engine, beats per cycle per port, 4-beat bursts | 1.00 on each port | 1 | `make test-unit UNIT=wr_engine` (test `wr_throughput_burst4`) |
 | `irz_fma_fp32` worst setup slack, ASAP7 slow corner, 2.78 ns, after synthesis | +954.7 ps | >= 0 | `make synth TOP=irz_fma_fp32` |
