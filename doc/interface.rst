@@ -197,8 +197,36 @@ Global registers
      - WO
      - 
      - any write clears ERR_STATUS, ERR_ADDR_LO and ERR_ADDR_HI
+   * - 0x040
+     - PERF_CYCLES_LO
+     - RO
+     - 0
+     - cycles of the running or last dispatched command, bits [31:0]
+   * - 0x044
+     - PERF_CYCLES_HI
+     - RO
+     - 0
+     - bits [63:32] of the same count
+   * - 0x048
+     - PERF_BUSY_LO
+     - RO
+     - 0
+     - block-unit busy cycles of the same command, summed over the four units, bits [31:0]
+   * - 0x04C
+     - PERF_BUSY_HI
+     - RO
+     - 0
+     - bits [63:32] of the same count
 
 ``irq_o`` is the OR of IRQ_STATUS AND IRQ_ENABLE, registered.
+
+Both performance counts are cleared when a command is dispatched (including one that completes as
+BAD_DESCRIPTOR) and stop when its record is issued. PERF_CYCLES counts every cycle in between, the
+dispatch cycle included. A block unit is busy in a cycle in which it accepts a block or SpMV product,
+and in each of the three cycles after it accepts an FP64 block product, so PERF_BUSY / (4 PERF_CYCLES)
+is the busy fraction of the block units over the command. Aborted pending descriptors that never run
+do not touch the counts. A read of the low word does not latch the high word, so software reads the
+high word, the low word and the high word again while a command runs.
 
 Queue registers
 ~~~~~~~~~~~~~~~
@@ -726,7 +754,8 @@ and the last entry when it differs from the nnz. For BAD_COLIDX it is the index 
 or not above its predecessor in the row. Row pointers and column indices are checked as they are
 read. A's row pointers and indices are read whole. B's are checked only for the rows that A
 references. For a referenced B row K, entries K and K+1 of B's row pointers are checked (entry 0
-against 0, entry kb against B nnzb, and entry K+1 against entry K), together with the row's indices. When a command meets several errors, the status and address of one of them are reported,
+against 0, entry kb against B nnzb, and entry K+1 against entry K and against B nnzb), together with
+the row's indices. When a command meets several errors, the status and address of one of them are reported,
 and which one is free. After any status other than OK and OVERFLOW, the contents of the command's
 output regions are undefined, but nothing outside them has been written.
 

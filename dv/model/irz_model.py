@@ -435,7 +435,7 @@ class Engine:
             self.reads.update(beats_of(d.b_rowptr + 8 * kblock, 16))
             if kblock == 0 and b.rowptr[0] != 0:
                 errors.append((BAD_ROWPTR, d.b_rowptr))
-            if b.rowptr[kblock + 1] < b.rowptr[kblock]:
+            if b.rowptr[kblock + 1] < b.rowptr[kblock] or b.rowptr[kblock + 1] > b.nnz:
                 errors.append((BAD_ROWPTR, d.b_rowptr + 8 * (kblock + 1)))
             if kblock == kb - 1 and b.rowptr[kb] != b.nnz:
                 errors.append((BAD_ROWPTR, d.b_rowptr + 8 * kb))

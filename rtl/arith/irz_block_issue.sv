@@ -27,6 +27,7 @@ module irz_block_issue (
   logic [3:0] cmask_q;
   logic [BlkColTagW-1:0] col_q;
   logic buf_q;
+  logic half_q;
   logic group_done_q;
   logic [GroupSlots-1:0] members_q;
   logic [GroupSlots-1:0] first_member;
@@ -57,6 +58,7 @@ module irz_block_issue (
   assign prod_o.rmask = slot_rmask_i;
   assign prod_o.cmask = cmask_q;
   assign prod_o.spmv = 1'b0;
+  assign prod_o.tag.half = half_q;
   assign prod_o.tag.row = slot_row_i;
   assign prod_o.tag.col = col_q;
 
@@ -89,6 +91,7 @@ module irz_block_issue (
       cmask_q <= job_i.cmask;
       col_q <= job_i.col;
       buf_q <= job_i.group_buf;
+      half_q <= job_i.half;
       group_done_q <= job_i.group_done;
     end
   end

@@ -377,10 +377,11 @@ package irz_pkg;
     RdConvert0 = 5'd15,
     RdConvert1 = 5'd16,
     RdVecX     = 5'd17,
-    RdVecY     = 5'd18
+    RdVecY     = 5'd18,
+    RdMetaBWalk = 5'd19
   } irz_rd_client_e;
 
-  localparam int unsigned NumRdClients = 19;
+  localparam int unsigned NumRdClients = 20;
 
   // ids per port at 128 ids; the clients of any one command sum to at most 128
   function automatic int unsigned rd_quota_base(int unsigned client);
@@ -390,9 +391,9 @@ package irz_pkg;
       RdSpmvA0, RdSpmvA1, RdSpmvA2, RdSpmvA3: return 24;
       RdGather0, RdGather1: return 6;
       RdYOld: return 8;
-      RdMetaB: return 8;
+      RdMetaB, RdMetaBWalk: return 8;
       RdALoad: return 12;
-      RdBcache0, RdBcache1, RdBcache2, RdBcache3: return 24;
+      RdBcache0, RdBcache1, RdBcache2, RdBcache3: return 22;
       RdConvert0, RdConvert1: return 48;
       RdVecX, RdVecY: return 48;
       default: return 0;
@@ -534,8 +535,9 @@ package irz_pkg;
   localparam int unsigned GroupSlots = 16;
   localparam int unsigned GroupSlotW = 4;
 
-  // accumulator address of a C block: window row and column block within the panel
+  // accumulator address of a C block: half, window row and column block within the panel
   typedef struct packed {
+    logic                  half;
     logic [BlkRowTagW-1:0] row;
     logic [BlkColTagW-1:0] col;
   } irz_blk_tag_t;
@@ -574,9 +576,115 @@ package irz_pkg;
     logic [3:0]            kmask;
     logic [3:0]            cmask;
     logic [BlkColTagW-1:0] col;
+    logic                  half;
     logic                  group_buf;
     logic [GroupSlots-1:0] members;
     logic                  group_done;
   } irz_bjob_t;
+
+  // spgemm and symbolic links
+
+  localparam int unsigned AccHalfBlocks4 = 2048;
+  localparam int unsigned AccHalfBlocks8 = 1024;
+  localparam int unsigned AccAddrW = 11;
+  localparam int unsigned WinLogW = 3;
+  localparam int unsigned WinRowsW = 6;
+  localparam int unsigned WinProductW = 48;
+
+  localparam int unsigned MergeEntries = 1024;
+
+  // one window of up to 32 C block rows, or one panel pass of a single row; column blocks
+  // col_base .. col_base + P - 1 with P = H >> wlog map to accumulator slot (row << log2 P) + col
+  typedef struct packed {
+    logic                  half;
+    logic [BlkDimW-1:0]    row0;
+    logic [WinRowsW-1:0]   rows;
+    logic [WinLogW-1:0]    wlog;
+    logic [BlkDimW-1:0]    col_base;
+    logic                  first_panel;
+    logic                  last_panel;
+    logic                  fifo;
+  } irz_gemm_win_t;
+
+  // A value blocks of a window or panel pass, loaded into A buffer half 'half'
+  typedef struct packed {
+    logic                  half;
+    logic                  fifo;
+    logic [BlkIdxW-1:0]    first;
+    logic [BlkIdxW-1:0]    count;
+  } irz_gemm_aload_t;
+
+  typedef enum logic [1:0] {
+    FeedWinStart = 2'd0,
+    FeedMember   = 2'd1,
+    FeedWinEnd   = 2'd2
+  } irz_gemm_feed_e;
+
+  // ordered dispatcher stream: window start, the members of each k-group in k order, window end
+  typedef struct packed {
+    irz_gemm_feed_e        kind;
+    irz_gemm_win_t         win;
+    logic [BlkIdxW-1:0]    pos;
+    logic [BlkRowTagW-1:0] row;
+    logic                  last;
+  } irz_gemm_feed_t;
+
+  // B side of one k-group: block row k of B, its in-panel blocks b_first .. b_first + b_count - 1
+  typedef struct packed {
+    logic [BlkDimW-1:0]    k;
+    logic [3:0]            kmask;
+    logic [BlkIdxW-1:0]    b_first;
+    logic [BlkIdxW-1:0]    b_count;
+  } irz_gemm_kgrp_t;
+
+  // block column of each B block named by the k-group stream, in the same order
+  typedef struct packed {
+    logic [BlkDimW-1:0]    col;
+    logic                  last;
+  } irz_gemm_bcol_t;
+
+  // B block delivered by the cache, last marks the end of its k-group
+  typedef struct packed {
+    logic [RawBlockW-1:0]  b;
+    logic [BlkDimW-1:0]    col;
+    logic [3:0]            kmask;
+    logic                  last;
+  } irz_gemm_bblk_t;
+
+  // window control from the dispatcher to the accumulator
+  typedef struct packed {
+    logic                   finish;
+    irz_gemm_win_t          win;
+    logic [WinProductW-1:0] products;
+  } irz_gemm_wctl_t;
+
+  // window plan inside the metadata fetcher, from the row scan to the k-merge: a window start, the
+  // window's A blocks in row order whose B row has blocks, a window end
+  typedef enum logic [1:0] {
+    PlanWinStart = 2'd0,
+    PlanEntry    = 2'd1,
+    PlanWinEnd   = 2'd2
+  } irz_gemm_plan_e;
+
+  typedef struct packed {
+    irz_gemm_plan_e        kind;
+    irz_gemm_win_t         win;
+    logic [BlkIdxW-1:0]    a_first;
+    logic [BlkIdxW-1:0]    a_count;
+    logic [BlkRowTagW-1:0] row;
+    logic [BlkIdxW-1:0]    pos;
+    logic [BlkDimW-1:0]    k;
+    logic [BlkIdxW-1:0]    b_first;
+    logic [BlkIdxW-1:0]    b_count;
+  } irz_gemm_plan_t;
+
+  // drained C block, or a row end with no block
+  typedef struct packed {
+    logic [BlkDimW-1:0]    row;
+    logic [BlkDimW-1:0]    col;
+    logic [AccBlockW-1:0]  sum;
+    logic                  block;
+    logic                  row_end;
+  } irz_gemm_cblk_t;
 
 endpackage
