@@ -34,7 +34,9 @@ module irz_block_array #(
     output irz_pkg::irz_blk_sum_t                            acc_res_o       [Cfg.NumUnits],
     // sticky numeric flags of the command
     output logic                                             flag_invalid_o,
-    output logic                                             flag_overflow_o
+    output logic                                             flag_overflow_o,
+    // units that accept a product or sit in an fp64 product this cycle
+    output logic                    [      Cfg.NumUnits-1:0] unit_busy_o
 );
 
   import irz_pkg::*;
@@ -155,6 +157,8 @@ module irz_block_array #(
         .flag_overflow_o(unit_overflow[u]),
         .idle_o         (unit_idle[u])
     );
+
+    assign unit_busy_o[u] = unit_valid[u] | ~unit_ready[u];
 
     assign spmv_res_valid_o[u] = unit_res_valid[u] & spmv_mode_q;
     assign spmv_res_o[u].sum = RawVecW'(unit_res[u].sum);

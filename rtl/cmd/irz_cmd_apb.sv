@@ -32,6 +32,8 @@ module irz_cmd_apb
     input  irz_pkg::irz_status_e                            err_code_i,
     input  queue_idx_t                                      err_queue_i,
     input  irz_pkg::axi_addr_t                              err_addr_i,
+    input  logic                 [         63:0]            perf_cycles_i,
+    input  logic                 [         63:0]            perf_busy_i,
     output logic                                            irq_o
 );
 
@@ -100,7 +102,8 @@ module irz_cmd_apb
     global_ro = 1'b0;
     case (addr_q)
       irz_pkg::RegId, irz_pkg::RegConfig, irz_pkg::RegStatus, irz_pkg::RegErrStatus,
-      irz_pkg::RegErrAddrLo, irz_pkg::RegErrAddrHi: begin
+      irz_pkg::RegErrAddrLo, irz_pkg::RegErrAddrHi, irz_pkg::RegPerfCyclesLo,
+      irz_pkg::RegPerfCyclesHi, irz_pkg::RegPerfBusyLo, irz_pkg::RegPerfBusyHi: begin
         global_mapped = 1'b1;
         global_ro = 1'b1;
       end
@@ -206,6 +209,10 @@ module irz_cmd_apb
       end
       irz_pkg::RegErrAddrLo[7:0]: global_rdata = err_addr_q[31:0];
       irz_pkg::RegErrAddrHi[7:0]: global_rdata = err_addr_q[63:32];
+      irz_pkg::RegPerfCyclesLo[7:0]: global_rdata = perf_cycles_i[31:0];
+      irz_pkg::RegPerfCyclesHi[7:0]: global_rdata = perf_cycles_i[63:32];
+      irz_pkg::RegPerfBusyLo[7:0]: global_rdata = perf_busy_i[31:0];
+      irz_pkg::RegPerfBusyHi[7:0]: global_rdata = perf_busy_i[63:32];
       default: global_rdata = '0;
     endcase
   end

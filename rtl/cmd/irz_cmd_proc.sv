@@ -23,6 +23,7 @@ module irz_cmd_proc
     input  logic                  [             63:0] count_i,
     input  logic                  [             63:0] result_i,
     input  logic                                      cap_overflow_i,
+    input  logic                  [              2:0] perf_busy_i,
     output logic                                      rec_valid_o,
     input  logic                                      rec_ready_i,
     output irz_pkg::irz_rec_req_t                     rec_o,
@@ -99,6 +100,28 @@ module irz_cmd_proc
   queue_idx_t                                                   err_queue;
   irz_pkg::axi_addr_t                                           err_addr;
 
+  // performance counts of the running or last command
+  logic                                                         busy_q;
+  logic                 [                   63:0]               perf_cycles_q;
+  logic                 [                   63:0]               perf_busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q        <= 1'b0;
+      perf_cycles_q <= '0;
+      perf_busy_q   <= '0;
+    end else begin
+      busy_q <= busy;
+      if (busy && !busy_q) begin
+        perf_cycles_q <= 64'd1;
+        perf_busy_q   <= 64'(perf_busy_i);
+      end else if (busy) begin
+        perf_cycles_q <= perf_cycles_q + 64'd1;
+        perf_busy_q   <= perf_busy_q + 64'(perf_busy_i);
+      end
+    end
+  end
+
   irz_cmd_apb #(
       .Cfg      (Cfg),
       .apb_req_t(apb_req_t),
@@ -128,6 +151,8 @@ module irz_cmd_proc
       .err_code_i    (err_code),
       .err_queue_i   (err_queue),
       .err_addr_i    (err_addr),
+      .perf_cycles_i (perf_cycles_q),
+      .perf_busy_i   (perf_busy_q),
       .irq_o         (irq_o)
   );
 

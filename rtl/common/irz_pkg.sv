@@ -189,6 +189,10 @@ package irz_pkg;
   localparam logic [ApbAddrW-1:0] RegErrAddrLo = 16'h0024;
   localparam logic [ApbAddrW-1:0] RegErrAddrHi = 16'h0028;
   localparam logic [ApbAddrW-1:0] RegErrClear = 16'h002C;
+  localparam logic [ApbAddrW-1:0] RegPerfCyclesLo = 16'h0040;
+  localparam logic [ApbAddrW-1:0] RegPerfCyclesHi = 16'h0044;
+  localparam logic [ApbAddrW-1:0] RegPerfBusyLo = 16'h0048;
+  localparam logic [ApbAddrW-1:0] RegPerfBusyHi = 16'h004C;
 
   localparam logic [ApbAddrW-1:0] QueueBase = 16'h1000;
   localparam int unsigned QueueStrideLog2 = 8;

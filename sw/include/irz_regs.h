@@ -13,6 +13,10 @@
 #define IRZ_ERR_ADDR_LO       0x0024u
 #define IRZ_ERR_ADDR_HI       0x0028u
 #define IRZ_ERR_CLEAR         0x002Cu
+#define IRZ_PERF_CYCLES_LO    0x0040u
+#define IRZ_PERF_CYCLES_HI    0x0044u
+#define IRZ_PERF_BUSY_LO      0x0048u
+#define IRZ_PERF_BUSY_HI      0x004Cu
 
 #define IRZ_ID_VALUE          0x495A0100u
 

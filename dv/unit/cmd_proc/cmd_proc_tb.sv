@@ -67,7 +67,8 @@ module cmd_proc_tb;
       .rec_ready_i    (rec_ready),
       .rec_o          (rec),
       .rec_done_i     (rec_done),
-      .rec_err_i      (rec_err)
+      .rec_err_i      (rec_err),
+      .perf_busy_i    (3'd0)
   );
 
   // descriptor check with every opcode present
