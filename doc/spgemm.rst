@@ -165,13 +165,43 @@ a chain starts from.
 Output assembler
 ----------------
 
-The assembler counts kept blocks per row and overall. For SPGEMM it writes each block's column index
-and value while the count is at most cap, and writes row pointer entry I + 1 when row I closes, with
-entry 0 written as 0. Beyond cap it stops writing indices and values but keeps counting and writing row
-pointers, so the last entry holds the required count and the command completes as OVERFLOW with that
-count. SYMBOLIC writes P in the same way. Writes are coalesced into full beats where neighbouring
-entries allow and strobed otherwise. Row pointers go to region 0, indices to region 1 and values to
-region 2.
+The assembler (irz_out_asm) takes one cblk record per cycle. It counts kept blocks over the command
+and writes row pointer entry I + 1, the running count, when row I closes, with entry 0 written as 0
+before any other. For SPGEMM each block's column index and value are written while the count is below
+cap. Beyond cap it stops writing indices and values but keeps counting and writing row pointers, so
+the last entry holds the required count and the command completes as OVERFLOW with that count.
+SYMBOLIC writes P in the same way and no indices or values.
+
+Row pointers and indices are packed into beats by irz_out_pack, which holds one open beat per array
+and sends it out, strobed, when an entry falls into another beat or the command ends. Values leave as
+one beat per FP32, BF16 or INT8 block and two per FP64 block. Every write is a one-beat burst, so no
+burst can cross a 256-byte granule whatever the alignment of the bases. Packed row pointer and index
+beats go ahead of value beats on the WrOutAsm channel.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Region
+     - Entry
+     - Written
+   * - row pointers or P
+     - 0
+     - 8 bytes
+     - mb + 1 entries
+   * - column indices
+     - 1
+     - 4 bytes
+     - min(count, cap) entries
+   * - values
+     - 2
+     - 16 o bytes
+     - min(count, cap) blocks
+
+The command ends in the assembler once all mb rows have closed and every beat has been accepted by
+the write engine. count_o and cap_overflow_o hold the command's figures until the next command
+starts. The assembler asserts that rows close in order, that column indices increase within a row,
+that row pointers never decrease and that no index or value is written at or beyond cap.
 
 Kill
 ----
