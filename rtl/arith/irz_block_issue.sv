@@ -49,7 +49,10 @@ module irz_block_issue (
   assign slot_buf_o = buf_q;
   assign prod_valid_o = job_valid_q & (|members_q) & group_full_i[buf_q];
   assign fire = prod_valid_o & prod_ready_i;
-  assign finishing = job_valid_q & ((members_q == '0) | (fire & (members_q == first_member)));
+  // a job without members still waits for its group, so its release is not counted against the
+  // group that last held the buffer
+  assign finishing = job_valid_q & group_full_i[buf_q] &
+                     ((members_q == '0) | (fire & (members_q == first_member)));
   assign job_ready_o = ~job_valid_q | finishing;
 
   assign prod_o.a = slot_a_i;
