@@ -964,4 +964,5 @@ while the record waits for it.
 Build contents
 --------------
 
-This build contains SPMV. The other opcodes complete as BAD_DESCRIPTOR until their units are present.
+This build contains SPMV, SPGEMM and SYMBOLIC. The other opcodes (SPMM, CONVERT, DOT and AXPY)
+complete as BAD_DESCRIPTOR until their units are present.

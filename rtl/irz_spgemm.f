@@ -3,9 +3,15 @@
 -f rtl/mem/irz_wr_engine.f
 -f rtl/arith/irz_block_array.f
 -f rtl/spmv/irz_meta_fetch.f
+-f rtl/spgemm/irz_bcache.f
+-f rtl/spgemm/irz_gemm_feed.f
+-f rtl/spgemm/irz_accum.f
+-f rtl/spgemm/irz_out_asm.f
 rtl/spmv/irz_spmv_dispatch.sv
 rtl/spmv/irz_spmv_idx_buf.sv
 rtl/spmv/irz_spmv_stage.sv
+rtl/spmv/irz_spmv_ctx.sv
+rtl/spmv/irz_spmv_issue.sv
 rtl/spmv/irz_spmv_unit.sv
 rtl/spmv/irz_spmv_gather.sv
 rtl/spmv/irz_spmv_scale.sv

@@ -12,7 +12,7 @@ from irz_case import (FULL, Q_CPL_WRITE, Q_DOORBELL, Q_SEQ, Q_STATUS, Q_WINDOW, 
                       REG_ERR_CLEAR, REG_ERR_STATUS, REG_IRQ_STATUS, Case, queue_reg)
 from irz_matrix import Bcsr, random_pattern, random_values, to_bcsr, to_bits
 from irz_memory import BEAT, beats_of
-from irz_model import (ALL_OPCODES, AXPY, BAD_DESCRIPTOR, CONVERT, DOT, FLAG_IRQ, OK,
+from irz_model import (ALL_OPCODES, DEFAULT_BUILD, AXPY, BAD_DESCRIPTOR, CONVERT, DOT, FLAG_IRQ, OK,
                        READ_ERROR, SPGEMM, SPMM, SPMV, SYMBOLIC, Descriptor, Engine, ceil4,
                        descriptor_faults)
 from irz_numeric import (BF16, FP32, FP64, INT8, TYPE_NAMES, encode_scalar, in_bytes, in_numpy,
@@ -383,7 +383,7 @@ def bad_descriptors(case):
     variant("y misaligned", y=good.y + 4)
     variant("y past 2^64", y=(1 << 64) - 64, m=17)
     variant("y past 2^64, m at the limit", y=(1 << 64) - (1 << 20), m=1 << 31)
-    for opcode in (SPMM, SPGEMM, SYMBOLIC, CONVERT, DOT, AXPY):
+    for opcode in sorted(set(ALL_OPCODES) - DEFAULT_BUILD):
         variant("opcode %d, valid but not in this build" % opcode, opcode=opcode, n=4, ldb=4,
                 ldc=4, b_colidx=good.x, b_values=good.x, b_nnz=1, c_colidx=good.y,
                 c_values=good.y, cap=1)

@@ -14,7 +14,7 @@ CONVERT = 5
 DOT = 6
 AXPY = 7
 ALL_OPCODES = frozenset(range(1, 8))
-DEFAULT_BUILD = frozenset({SPMV})
+DEFAULT_BUILD = frozenset({SPMV, SPGEMM, SYMBOLIC})
 
 OK = 0
 BAD_DESCRIPTOR = 1

@@ -326,8 +326,9 @@ module irz_gemm_merge_out #(
       .count_o    (aload_fill)
   );
 
-  assign idle_o = !hold_valid && !range_fifo_valid && !feed_valid_o && !kgrp_valid_o &&
-      !aload_valid_o;
+  // a ram queue raises out_valid a cycle after its push, so idle looks at the counts
+  assign idle_o = (hold_fill == '0) && (range_fill == '0) && (feed_fill == '0) &&
+      (kgrp_fill == '0) && (aload_fill == '0);
 
 `ifndef SYNTHESIS
   property p_range_room;

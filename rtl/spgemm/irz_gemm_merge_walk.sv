@@ -586,7 +586,7 @@ module irz_gemm_merge_walk #(
   end
 
   assign idle_o = !range_head_valid && !col_head_valid && !a_valid_q && !b_valid_q &&
-      !c_valid_q && !gen_valid_q && !walk_valid && (outstanding_q == '0) && !r1_valid_q &&
+      !c_valid_q && !gen_valid_q && (walk_fill == '0) && (outstanding_q == '0) && !r1_valid_q &&
       !r2_valid_q && !res_valid_q && !bcol_valid_o;
 
 `ifndef SYNTHESIS

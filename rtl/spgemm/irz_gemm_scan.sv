@@ -371,8 +371,8 @@ module irz_gemm_scan #(
     end
   end
 
-  assign idle_o = !active_q && !rowptr_busy && !idx_busy && !req_busy && !seg_valid &&
-      !tag_busy && !look_valid && !bfetch_busy && !walk_busy && !win_busy && !dec_valid;
+  assign idle_o = !active_q && !rowptr_busy && !idx_busy && !req_busy && (seg_count == '0) &&
+      !tag_busy && (look_count == '0) && !bfetch_busy && !walk_busy && !win_busy && (dec_count == '0);
 
 `ifndef SYNTHESIS
   property p_plan_hold;

@@ -499,9 +499,9 @@ module irz_gemm_scan_bfetch (
 
   assign err_valid_o = err_valid_q;
   assign err_o = err_q;
-  assign busy_o = m1_valid_q || (r_pending_q != '0) || rrec_valid || crec_valid || c1_valid_q ||
-      (c_pending_q != '0) || ctag_valid || order_valid || rh_active_q || e_valid_q ||
-      ch_active_q || f_valid_q || fill_valid_o || err_valid_q;
+  assign busy_o = m1_valid_q || (r_pending_q != '0) || (rrec_count != '0) || (crec_count != '0) || c1_valid_q ||
+      (c_pending_q != '0) || (ctag_count != '0) || order_valid || rh_active_q || e_valid_q ||
+      ch_active_q || f_valid_q || (fill_count != '0) || err_valid_q;
 
 `ifndef SYNTHESIS
   property p_req_hold;

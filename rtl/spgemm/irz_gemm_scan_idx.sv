@@ -117,7 +117,7 @@ module irz_gemm_scan_idx (
     end
   end
 
-  assign busy_o = halted_q || tag_valid || beat_valid_o;
+  assign busy_o = halted_q || (tag_count != '0) || beat_valid_o;
 
 `ifndef SYNTHESIS
   property p_rd_req_hold;

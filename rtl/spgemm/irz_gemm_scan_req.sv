@@ -315,7 +315,7 @@ module irz_gemm_scan_req (
     end
   end
 
-  assign busy_o = (state_q != StateScan) || info_valid || !chunk_idle || req_valid_q ||
+  assign busy_o = (state_q != StateScan) || (info_count != '0) || !chunk_idle || req_valid_q ||
       (ahead_q != '0);
 
 `ifndef SYNTHESIS

@@ -25,7 +25,7 @@ module irz_spgemm_top #(
   localparam int unsigned ErrRead = 0;
   localparam int unsigned ErrWrite = 1;
   localparam int unsigned ErrMeta = 2;
-  localparam logic [7:0] OpcodeMask = 8'b0000_0010;
+  localparam logic [7:0] OpcodeMask = 8'b0001_1010;
 
   if (Cfg.NumRdPorts != 4 || Cfg.NumWrPorts != 2) begin : gen_port_check
     $error("irz_spgemm_top: the port lists are fixed at four read and two write ports");
@@ -53,6 +53,14 @@ module irz_spgemm_top #(
   logic spmv_flag_overflow;
   logic array_flag_invalid;
   logic array_flag_overflow;
+  logic bcache_idle;
+  logic feed_idle;
+  logic accum_idle;
+  logic out_idle;
+  logic [NumUnits-1:0] unit_busy;
+  logic [2:0] busy_units;
+  logic [63:0] out_count;
+  logic out_cap_overflow;
 
   // records
   logic rec_valid;
@@ -91,6 +99,41 @@ module irz_spgemm_top #(
   logic [NumUnits-1:0] res_valid;
   irz_spmv_sum_t res[NumUnits];
 
+  // spgemm links
+  logic aload_valid;
+  logic aload_ready;
+  irz_gemm_aload_t aload;
+  logic feed_valid;
+  logic feed_ready;
+  irz_gemm_feed_t feed;
+  logic kgrp_valid;
+  logic kgrp_ready;
+  irz_gemm_kgrp_t kgrp;
+  logic bcol_valid;
+  logic bcol_ready;
+  irz_gemm_bcol_t bcol;
+  logic bblk_valid;
+  logic bblk_ready;
+  irz_gemm_bblk_t bblk;
+  logic grp_valid;
+  logic grp_ready;
+  irz_grp_load_t grp;
+  logic [NumUnits-1:0] bjob_valid;
+  logic [NumUnits-1:0] bjob_ready;
+  irz_bjob_t bjob[NumUnits];
+  logic wctl_valid;
+  logic wctl_ready;
+  irz_gemm_wctl_t wctl;
+  logic [NumUnits-1:0] acc_req_valid;
+  logic [NumUnits-1:0] acc_req_ready;
+  irz_blk_tag_t acc_req_tag[NumUnits];
+  logic [AccBlockW-1:0] acc_sum[NumUnits];
+  logic [NumUnits-1:0] acc_res_valid;
+  irz_blk_sum_t acc_res[NumUnits];
+  logic cblk_valid;
+  logic cblk_ready;
+  irz_gemm_cblk_t cblk;
+
   // reset
   irz_rst_sync u_rst_sync (
       .clk_i (clk_i),
@@ -119,9 +162,10 @@ module irz_spgemm_top #(
       .err_i          (err),
       .flag_invalid_i (flag_invalid),
       .flag_overflow_i(flag_overflow),
-      .count_i        ('0),
+      .count_i        (out_count),
       .result_i       ('0),
-      .cap_overflow_i (1'b0),
+      .cap_overflow_i (out_cap_overflow),
+      .perf_busy_i    (busy_units),
       .rec_valid_o    (rec_valid),
       .rec_ready_i    (rec_ready),
       .rec_o          (rec),
@@ -129,7 +173,8 @@ module irz_spgemm_top #(
       .rec_err_i      (rec_err)
   );
 
-  assign units_idle = rd_idle && wr_idle && meta_idle && spmv_idle && array_idle;
+  assign units_idle = rd_idle && wr_idle && meta_idle && spmv_idle && array_idle && bcache_idle &&
+                      feed_idle && accum_idle && out_idle;
   assign flag_invalid = spmv_flag_invalid || array_flag_invalid;
   assign flag_overflow = spmv_flag_overflow || array_flag_overflow;
 
@@ -216,7 +261,138 @@ module irz_spgemm_top #(
       .spmv_idx_req_i      (spmv_idx_req),
       .spmv_idx_valid_o    (spmv_idx_valid),
       .spmv_idx_ready_i    (spmv_idx_ready),
-      .spmv_idx_o          (spmv_idx)
+      .spmv_idx_o          (spmv_idx),
+      .btab_rd_req_valid_o (rd_req_valid[RdMetaB]),
+      .btab_rd_req_ready_i (rd_req_ready[RdMetaB]),
+      .btab_rd_req_o       (rd_req[RdMetaB]),
+      .btab_rd_rsp_valid_i (rd_rsp_valid[RdMetaB]),
+      .btab_rd_rsp_ready_o (rd_rsp_ready[RdMetaB]),
+      .btab_rd_rsp_i       (rd_rsp[RdMetaB]),
+      .bwalk_rd_req_valid_o(rd_req_valid[RdMetaBWalk]),
+      .bwalk_rd_req_ready_i(rd_req_ready[RdMetaBWalk]),
+      .bwalk_rd_req_o      (rd_req[RdMetaBWalk]),
+      .bwalk_rd_rsp_valid_i(rd_rsp_valid[RdMetaBWalk]),
+      .bwalk_rd_rsp_ready_o(rd_rsp_ready[RdMetaBWalk]),
+      .bwalk_rd_rsp_i      (rd_rsp[RdMetaBWalk]),
+      .aload_valid_o       (aload_valid),
+      .aload_ready_i       (aload_ready),
+      .aload_o             (aload),
+      .feed_valid_o        (feed_valid),
+      .feed_ready_i        (feed_ready),
+      .feed_o              (feed),
+      .kgrp_valid_o        (kgrp_valid),
+      .kgrp_ready_i        (kgrp_ready),
+      .kgrp_o              (kgrp),
+      .bcol_valid_o        (bcol_valid),
+      .bcol_ready_i        (bcol_ready),
+      .bcol_o              (bcol)
+  );
+
+  // b block-row cache
+  irz_bcache #(
+      .Cfg(Cfg)
+  ) u_bcache (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .cmd_start_i        (cmd_start),
+      .cmd_i              (cmd),
+      .kill_i             (kill),
+      .idle_o             (bcache_idle),
+      .kgrp_valid_i       (kgrp_valid),
+      .kgrp_ready_o       (kgrp_ready),
+      .kgrp_i             (kgrp),
+      .bcol_valid_i       (bcol_valid),
+      .bcol_ready_o       (bcol_ready),
+      .bcol_i             (bcol),
+      .fill_rd_req_valid_o(rd_req_valid[RdBcache3:RdBcache0]),
+      .fill_rd_req_ready_i(rd_req_ready[RdBcache3:RdBcache0]),
+      .fill_rd_req_o      (rd_req[RdBcache0:RdBcache3]),
+      .fill_rd_rsp_valid_i(rd_rsp_valid[RdBcache3:RdBcache0]),
+      .fill_rd_rsp_ready_o(rd_rsp_ready[RdBcache3:RdBcache0]),
+      .fill_rd_rsp_i      (rd_rsp[RdBcache0:RdBcache3]),
+      .bblk_valid_o       (bblk_valid),
+      .bblk_ready_i       (bblk_ready),
+      .bblk_o             (bblk)
+  );
+
+  // a window buffer and dispatcher
+  irz_gemm_feed #(
+      .Cfg(Cfg)
+  ) u_gemm_feed (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .cmd_start_i     (cmd_start),
+      .cmd_i           (cmd),
+      .kill_i          (kill),
+      .idle_o          (feed_idle),
+      .aload_valid_i   (aload_valid),
+      .aload_ready_o   (aload_ready),
+      .aload_i         (aload),
+      .feed_valid_i    (feed_valid),
+      .feed_ready_o    (feed_ready),
+      .feed_i          (feed),
+      .bblk_valid_i    (bblk_valid),
+      .bblk_ready_o    (bblk_ready),
+      .bblk_i          (bblk),
+      .a_rd_req_valid_o(rd_req_valid[RdALoad]),
+      .a_rd_req_ready_i(rd_req_ready[RdALoad]),
+      .a_rd_req_o      (rd_req[RdALoad]),
+      .a_rd_rsp_valid_i(rd_rsp_valid[RdALoad]),
+      .a_rd_rsp_ready_o(rd_rsp_ready[RdALoad]),
+      .a_rd_rsp_i      (rd_rsp[RdALoad]),
+      .grp_valid_o     (grp_valid),
+      .grp_ready_i     (grp_ready),
+      .grp_o           (grp),
+      .bjob_valid_o    (bjob_valid),
+      .bjob_ready_i    (bjob_ready),
+      .bjob_o          (bjob),
+      .wctl_valid_o    (wctl_valid),
+      .wctl_ready_i    (wctl_ready),
+      .wctl_o          (wctl)
+  );
+
+  // accumulator
+  irz_accum #(
+      .Cfg(Cfg)
+  ) u_accum (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .cmd_start_i    (cmd_start),
+      .cmd_i          (cmd),
+      .kill_i         (kill),
+      .idle_o         (accum_idle),
+      .wctl_valid_i   (wctl_valid),
+      .wctl_ready_o   (wctl_ready),
+      .wctl_i         (wctl),
+      .acc_req_valid_i(acc_req_valid),
+      .acc_req_ready_o(acc_req_ready),
+      .acc_req_tag_i  (acc_req_tag),
+      .acc_sum_o      (acc_sum),
+      .acc_res_valid_i(acc_res_valid),
+      .acc_res_i      (acc_res),
+      .cblk_valid_o   (cblk_valid),
+      .cblk_ready_i   (cblk_ready),
+      .cblk_o         (cblk)
+  );
+
+  // output assembler
+  irz_out_asm #(
+      .Cfg(Cfg)
+  ) u_out_asm (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .cmd_start_i   (cmd_start),
+      .cmd_i         (cmd),
+      .kill_i        (kill),
+      .idle_o        (out_idle),
+      .cblk_valid_i  (cblk_valid),
+      .cblk_ready_o  (cblk_ready),
+      .cblk_i        (cblk),
+      .wr_valid_o    (wr_valid[WrOutAsm]),
+      .wr_ready_i    (wr_ready[WrOutAsm]),
+      .wr_o          (wr_beat[WrOutAsm]),
+      .count_o       (out_count),
+      .cap_overflow_o(out_cap_overflow)
   );
 
   // spmv path
@@ -269,15 +445,7 @@ module irz_spgemm_top #(
       .y_wr_o             (wr_beat[WrSpmvY])
   );
 
-  // block multiply array; the spgemm side waits for the accumulator and dispatcher
-  irz_bjob_t bjob_none[NumUnits];
-  logic [AccBlockW-1:0] acc_none[NumUnits];
-
-  for (genvar unit = 0; unit < NumUnits; unit++) begin : gen_spgemm_idle
-    assign bjob_none[unit] = '0;
-    assign acc_none[unit] = '0;
-  end
-
+  // block multiply array
   irz_block_array #(
       .Cfg(Cfg)
   ) u_block_array (
@@ -293,30 +461,38 @@ module irz_spgemm_top #(
       .spmv_sum_i      (prod_sum),
       .spmv_res_valid_o(res_valid),
       .spmv_res_o      (res),
-      .grp_valid_i     (1'b0),
-      .grp_ready_o     (),
-      .grp_i           ('0),
-      .bjob_valid_i    ('0),
-      .bjob_ready_o    (),
-      .bjob_i          (bjob_none),
-      .acc_req_valid_o (),
-      .acc_req_ready_i ('1),
-      .acc_req_tag_o   (),
-      .acc_sum_i       (acc_none),
-      .acc_res_valid_o (),
-      .acc_res_o       (),
+      .grp_valid_i     (grp_valid),
+      .grp_ready_o     (grp_ready),
+      .grp_i           (grp),
+      .bjob_valid_i    (bjob_valid),
+      .bjob_ready_o    (bjob_ready),
+      .bjob_i          (bjob),
+      .acc_req_valid_o (acc_req_valid),
+      .acc_req_ready_i (acc_req_ready),
+      .acc_req_tag_o   (acc_req_tag),
+      .acc_sum_i       (acc_sum),
+      .acc_res_valid_o (acc_res_valid),
+      .acc_res_o       (acc_res),
       .flag_invalid_o  (array_flag_invalid),
-      .flag_overflow_o (array_flag_overflow)
+      .flag_overflow_o (array_flag_overflow),
+      .unit_busy_o     (unit_busy)
   );
 
+  always_comb begin
+    busy_units = '0;
+    for (int unsigned unit = 0; unit < NumUnits; unit++) begin
+      busy_units = busy_units + 3'(unit_busy[unit]);
+    end
+  end
+
   // clients of units not in this build
-  for (genvar client = int'(RdMetaB); client < NumRdClients; client++) begin : gen_rd_unused
+  for (genvar client = int'(RdConvert0); client <= int'(RdVecY); client++) begin : gen_rd_unused
     assign rd_req_valid[client] = 1'b0;
     assign rd_req[client] = '0;
     assign rd_rsp_ready[client] = 1'b1;
   end
 
-  for (genvar client = int'(WrOutAsm); client < NumWrClients; client++) begin : gen_wr_unused
+  for (genvar client = int'(WrConvert0); client < NumWrClients; client++) begin : gen_wr_unused
     assign wr_valid[client] = 1'b0;
     assign wr_beat[client] = '0;
   end
