@@ -100,6 +100,9 @@ A window of one row, and every panel pass, runs its A half as a FIFO in k order,
 A blocks is used by exactly one k-group (fifo set in irz_gemm_win_t and irz_gemm_aload_t). Rows of any
 length therefore stream through the buffer.
 
+SYMBOLIC ignores the type field, and every unit runs it in the FP32 form, with H = 2,048 and the FP32
+timing of the block units.
+
 Windows and passes alternate between the two halves, starting with half 0 at every command. The
 fetcher issues the windows in ascending row order, and every block row of C belongs to exactly one
 window, or to the passes of one panel row. first_panel and last_panel are both set except on panel
@@ -133,6 +136,8 @@ Dispatch and accumulation
 
 Before the first product of a window the dispatcher sends wctl with finish clear and the window. The
 accumulator accepts it once the half is free, which is when that half's previous window has drained.
+No product of the window may be issued before that handshake, because a tag names only the half and
+an early product would be added into the half's previous window.
 After the last job of the window, the dispatcher sends wctl with finish set and the number of products
 issued for the window. The accumulator starts the drain of the half once that many results of the half
 have returned.

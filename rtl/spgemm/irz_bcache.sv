@@ -144,7 +144,8 @@ module irz_bcache #(
   end
 
   // command fields, held until the next start
-  assign cmd_dtype = irz_dtype_e'(cmd_i.desc.dtype);
+  assign cmd_dtype = (irz_opcode_e'(cmd_i.desc.opcode) == OpSymbolic) ? TypeFp32 :
+                     irz_dtype_e'(cmd_i.desc.dtype);
   assign cmd_shift = elem_shift_in(cmd_dtype);
   assign array_last = OffsetW'(cmd_i.desc.b_values[7:0]) +
       (OffsetW'(cmd_i.desc.b_nnz[BlkIdxW-1:0]) << (4 + cmd_shift)) - OffsetW'(1);

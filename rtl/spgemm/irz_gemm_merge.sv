@@ -150,7 +150,7 @@ module irz_gemm_merge #(
       .rst_ni              (rst_ni),
       .flush_i             (flush),
       .dim_k_i             (cmd_i.desc.k),
-      .fp64_i              (cmd_i.desc.dtype == TypeFp64),
+      .fp64_i              ((cmd_i.desc.dtype == TypeFp64) && (cmd_i.desc.opcode == OpSpgemm)),
       .symbolic_i          (cmd_i.desc.opcode == OpSymbolic),
       .grp_valid_i         (grp_valid),
       .grp_ready_o         (grp_ready),
