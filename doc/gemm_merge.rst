@@ -177,6 +177,11 @@ Because range and column walks share one in-order read channel, the range result
 kgrp record can sit behind bcol records of earlier k-groups. The cache must therefore accept the bcol
 records of every k-group it has received without waiting for later kgrp records.
 
+Each range walk also finds the first column of its B row at or beyond the end of the panel. Over the
+members of a pass that is not its row's last, the smallest such column, rounded down to 8, is held on
+pass_valid_o and pass_base_o from the pass's window end until the row scan takes it as the base of the
+next pass.
+
 Range walks check the whole B row, so every referenced nonempty B row is checked at least once in
 every pass. The cost is that each pass reads the B rows of the panel row in full, once for the range
 and once more for the in-panel subrange. Range results are queued in a 64-entry FIFO, which never fills because each result has a

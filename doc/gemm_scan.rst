@@ -36,7 +36,7 @@ Structure
    * - irz_gemm_scan_bfetch
      - B row pointer and index reads of each miss (RdMetaB), checks, fill queue
    * - irz_gemm_scan_walk
-     - table data, index order check, row extents, plan records and the next panel base
+     - table data, index order check, row extents and plan records
    * - irz_gemm_scan_win
      - window former
 
@@ -154,16 +154,13 @@ block limit counts every A block of the window, including blocks whose B row is 
 them are loaded into the A window buffer.
 
 A panel row runs in passes of P = H columns with wlog = 0. The first pass starts at floor8(min). The
-table keeps only the first and last column of each B row, so the next base is taken over the row's B
-rows with blocks, with end = base + H:
-
-* a B row with first >= end offers first;
-* a B row with first < end <= last offers end;
-* the next base is floor8 of the smallest offer.
-
-The walk computes it while it streams the pass. A pass is the last when max < base + H, and further
-passes are not started. Every pass sends the row's full entry list again, and its A indices are read
-again.
+base of each following pass is the smallest column at or beyond the end of the previous pass over all
+of the row's B rows, rounded down to 8. The table keeps only the first and last column of each B row,
+so that column is found by the k-merge, whose range walk reads every B row of the pass in full (see
+the k-merge section). At the end of a pass that is not the row's last, the k-merge reports the base on
+pass_valid_i and pass_base_i, and the row scan starts the next pass only then. Passes therefore never
+visit an empty stretch of columns, whatever the gap between the row's columns. A pass is the last when
+max < base + H. Every pass sends the row's full entry list again, and its A indices are read again.
 
 Plan stream
 -----------

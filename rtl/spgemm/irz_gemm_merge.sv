@@ -31,7 +31,10 @@ module irz_gemm_merge #(
     output irz_pkg::irz_gemm_kgrp_t  kgrp_o,
     output logic                     bcol_valid_o,
     input  logic                     bcol_ready_i,
-    output irz_pkg::irz_gemm_bcol_t  bcol_o
+    output irz_pkg::irz_gemm_bcol_t  bcol_o,
+    output logic                     pass_valid_o,
+    input  logic                     pass_ready_i,
+    output logic [irz_pkg::BlkDimW-1:0] pass_base_o
 );
 
   import irz_pkg::*;
@@ -80,6 +83,8 @@ module irz_gemm_merge #(
   logic                                                       range_ready;
   logic           [   BlkIdxW-1:0]                            range_first;
   logic           [   BlkIdxW-1:0]                            range_count;
+  logic                                                       range_beyond_valid;
+  logic           [   BlkDimW-1:0]                            range_beyond;
   logic                                                       col_job_valid;
   logic                                                       col_job_ready;
   logic           [   BlkIdxW-1:0]                            col_job_first;
@@ -167,6 +172,8 @@ module irz_gemm_merge #(
       .range_ready_o       (range_ready),
       .range_first_i       (range_first),
       .range_count_i       (range_count),
+      .range_beyond_valid_i(range_beyond_valid),
+      .range_beyond_i      (range_beyond),
       .col_job_valid_o     (col_job_valid),
       .col_job_ready_i     (col_job_ready),
       .col_job_first_o     (col_job_first),
@@ -180,6 +187,9 @@ module irz_gemm_merge #(
       .kgrp_valid_o        (kgrp_valid_o),
       .kgrp_ready_i        (kgrp_ready_i),
       .kgrp_o              (kgrp_o),
+      .pass_valid_o        (pass_valid_o),
+      .pass_ready_i        (pass_ready_i),
+      .pass_base_o         (pass_base_o),
       .idle_o              (out_idle)
   );
 
@@ -202,6 +212,8 @@ module irz_gemm_merge #(
       .range_ready_i       (range_ready),
       .range_first_o       (range_first),
       .range_count_o       (range_count),
+      .range_beyond_valid_o(range_beyond_valid),
+      .range_beyond_o      (range_beyond),
       .col_job_valid_i     (col_job_valid),
       .col_job_ready_o     (col_job_ready),
       .col_job_first_i     (col_job_first),

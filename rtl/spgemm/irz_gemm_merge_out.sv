@@ -22,6 +22,8 @@ module irz_gemm_merge_out #(
     output logic                                            range_ready_o,
     input  logic                     [irz_pkg::BlkIdxW-1:0] range_first_i,
     input  logic                     [irz_pkg::BlkIdxW-1:0] range_count_i,
+    input  logic                                            range_beyond_valid_i,
+    input  logic                     [irz_pkg::BlkDimW-1:0] range_beyond_i,
     output logic                                            col_job_valid_o,
     input  logic                                            col_job_ready_i,
     output logic                     [irz_pkg::BlkIdxW-1:0] col_job_first_o,
@@ -35,6 +37,9 @@ module irz_gemm_merge_out #(
     output logic                                            kgrp_valid_o,
     input  logic                                            kgrp_ready_i,
     output irz_pkg::irz_gemm_kgrp_t                         kgrp_o,
+    output logic                                            pass_valid_o,
+    input  logic                                            pass_ready_i,
+    output logic                     [irz_pkg::BlkDimW-1:0] pass_base_o,
     output logic                                            idle_o
 );
 
@@ -62,9 +67,11 @@ module irz_gemm_merge_out #(
   } hold_t;
 
   typedef struct packed {
-    logic [RangeW-2*BlkIdxW-1:0] pad;
-    logic [BlkIdxW-1:0]          first;
-    logic [BlkIdxW-1:0]          count;
+    logic [RangeW-2*BlkIdxW-BlkDimW-2:0] pad;
+    logic                                beyond_valid;
+    logic [BlkDimW-1:0]                  beyond;
+    logic [BlkIdxW-1:0]                  first;
+    logic [BlkIdxW-1:0]                  count;
   } range_t;
 
   typedef struct packed {
@@ -97,6 +104,11 @@ module irz_gemm_merge_out #(
   logic                                       range_fifo_valid;
   logic                                       range_pop;
   irz_gemm_win_t                              out_win_q;
+  logic            [             ColEndW-1:0] out_col_end;
+  logic                                       pass_valid_q;
+  logic            [             BlkDimW-1:0] pass_base_q;
+  logic                                       beyond_has_q;
+  logic            [             BlkDimW-1:0] beyond_min_q;
 
   logic                                       feed_room;
   logic                                       kgrp_room;
@@ -183,7 +195,13 @@ module irz_gemm_merge_out #(
       .flush_i    (flush_i),
       .in_valid_i (range_valid_i),
       .in_ready_o (range_ready_o),
-      .in_data_i  (range_t'{pad: '0, first: range_first_i, count: range_count_i}),
+      .in_data_i  (range_t'{
+          pad: '0,
+          beyond_valid: range_beyond_valid_i,
+          beyond: range_beyond_i,
+          first: range_first_i,
+          count: range_count_i
+      }),
       .out_valid_o(range_fifo_valid),
       .out_ready_i(range_pop),
       .out_data_o (range_head),
@@ -234,6 +252,46 @@ module irz_gemm_merge_out #(
       out_win_q <= head.rec.win;
     end
   end
+
+  // next panel base: the smallest column at or beyond this pass's end over the row's B rows,
+  // rounded down to 8, reported to the row scan when a pass that is not the row's last ends
+  assign out_col_end = ColEndW'(out_win_q.col_base) +
+      (ColEndW'(fp64_i ? AccHalfBlocks8 : AccHalfBlocks4) >> out_win_q.wlog);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_valid_q <= 1'b0;
+      beyond_has_q <= 1'b0;
+    end else if (flush_i) begin
+      pass_valid_q <= 1'b0;
+      beyond_has_q <= 1'b0;
+    end else begin
+      if (fire && (head.rec.kind == PlanWinStart)) begin
+        beyond_has_q <= 1'b0;
+      end else if (range_pop && range_head.beyond_valid) begin
+        beyond_has_q <= 1'b1;
+      end
+      if (fire && (head.rec.kind == PlanWinEnd) && !out_win_q.last_panel) begin
+        pass_valid_q <= 1'b1;
+      end else if (pass_ready_i) begin
+        pass_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (range_pop && range_head.beyond_valid &&
+        (!beyond_has_q || (range_head.beyond < beyond_min_q))) begin
+      beyond_min_q <= range_head.beyond;
+    end
+    if (fire && (head.rec.kind == PlanWinEnd)) begin
+      pass_base_q <= beyond_has_q ? {beyond_min_q[BlkDimW-1:3], 3'b000} :
+                                    BlkDimW'(out_col_end & ~ColEndW'(7));
+    end
+  end
+
+  assign pass_valid_o = pass_valid_q;
+  assign pass_base_o = pass_base_q;
 
   always_comb begin
     feed_in = '0;
@@ -328,7 +386,7 @@ module irz_gemm_merge_out #(
 
   // a ram queue raises out_valid a cycle after its push, so idle looks at the counts
   assign idle_o = (hold_fill == '0) && (range_fill == '0) && (feed_fill == '0) &&
-      (kgrp_fill == '0) && (aload_fill == '0);
+      (kgrp_fill == '0) && (aload_fill == '0) && !pass_valid_q;
 
 `ifndef SYNTHESIS
   property p_range_room;

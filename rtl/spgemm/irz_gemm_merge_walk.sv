@@ -22,6 +22,8 @@ module irz_gemm_merge_walk #(
     input  logic                                            range_ready_i,
     output logic                    [ irz_pkg::BlkIdxW-1:0] range_first_o,
     output logic                    [ irz_pkg::BlkIdxW-1:0] range_count_o,
+    output logic                                            range_beyond_valid_o,
+    output logic                    [ irz_pkg::BlkDimW-1:0] range_beyond_o,
     input  logic                                            col_job_valid_i,
     output logic                                            col_job_ready_o,
     input  logic                    [ irz_pkg::BlkIdxW-1:0] col_job_first_i,
@@ -156,6 +158,13 @@ module irz_gemm_merge_walk #(
   logic           [              Lanes-1:0] lane_bad;
   logic           [              Lanes-1:0] lane_below;
   logic           [              Lanes-1:0] lane_inside;
+  logic           [              Lanes-1:0] lane_beyond;
+  logic           [              Lanes-1:0] beyond_pick;
+  logic           [            BlkDimW-1:0] beyond_col;
+  logic                                     r2_beyond_has_q;
+  logic           [            BlkDimW-1:0] r2_beyond_q;
+  logic                                     beyond_has_q;
+  logic           [            BlkDimW-1:0] beyond_q;
 
   // emit stage
   logic                                     r2_valid_q;
@@ -424,6 +433,17 @@ module irz_gemm_merge_walk #(
           ((r1_index_q[l] >= {2'b00, nb_i}) || (has_pred && (r1_index_q[l] <= pred)));
       lane_below[l] = lane_valid[l] && (r1_index_q[l] < {2'b00, r1_col_base_q});
       lane_inside[l] = lane_valid[l] && !lane_below[l] && (r1_index_q[l] < {1'b0, r1_col_end_q});
+      lane_beyond[l] = lane_valid[l] && (r1_index_q[l] >= {1'b0, r1_col_end_q});
+    end
+  end
+
+  // lowest lane at or beyond the panel end; indices ascend, so it is the smallest such column
+  assign beyond_pick = lane_beyond & (~lane_beyond + 1'b1);
+
+  always_comb begin
+    beyond_col = '0;
+    for (int l = 0; l < Lanes; l++) begin
+      if (beyond_pick[l]) beyond_col = r1_index_q[l][BlkDimW-1:0];
     end
   end
 
@@ -459,6 +479,8 @@ module irz_gemm_merge_walk #(
       r2_bad_q <= lane_bad;
       r2_below_q <= LaneCountW'($countones(lane_below));
       r2_inside_q <= LaneCountW'($countones(lane_inside));
+      r2_beyond_has_q <= lane_beyond != '0;
+      r2_beyond_q <= beyond_col;
       r2_beat_q <= r1_beat_q;
       r2_first_q <= r1_first_q;
       r2_final_q <= r1_final_q;
@@ -544,6 +566,10 @@ module irz_gemm_merge_walk #(
     if (r2_done && r2_range_q && !r2_fault) begin
       skip_q   <= skip_sum;
       inside_q <= inside_sum;
+      if (r2_first_q || !beyond_has_q) begin
+        beyond_has_q <= r2_beyond_has_q;
+        beyond_q <= r2_beyond_q;
+      end
       if (r2_final_q) begin
         res_first_q <= r2_job_first_q;
       end
@@ -565,6 +591,8 @@ module irz_gemm_merge_walk #(
   assign range_valid_o = res_valid_q;
   assign range_first_o = res_first_q + skip_q;
   assign range_count_o = inside_q;
+  assign range_beyond_valid_o = beyond_has_q;
+  assign range_beyond_o = beyond_q;
 
   // index faults stop the walk until the kill
   always_ff @(posedge clk_i or negedge rst_ni) begin

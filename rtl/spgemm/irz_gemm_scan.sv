@@ -33,7 +33,11 @@ module irz_gemm_scan #(
     // window plan
     output logic                    plan_valid_o,
     input  logic                    plan_ready_i,
-    output irz_pkg::irz_gemm_plan_t plan_o
+    output irz_pkg::irz_gemm_plan_t plan_o,
+    // base of the next panel pass, found by the k-merge's walk of the row's B indices
+    input  logic                    pass_valid_i,
+    output logic                    pass_ready_o,
+    input  logic [irz_pkg::BlkDimW-1:0] pass_base_i
 );
 
   import irz_pkg::*;
@@ -76,9 +80,6 @@ module irz_gemm_scan #(
   logic                                       dec_valid;
   logic                                       dec_ready;
   decision_t                                  dec;
-  logic                                       pass_valid;
-  logic                                       pass_ready;
-  col_t                                       pass_base;
 
   logic                                       tag_busy;
   logic                                       tag_err_valid;
@@ -199,9 +200,9 @@ module irz_gemm_scan #(
       .dec_valid_i    (dec_valid),
       .dec_ready_o    (dec_ready),
       .dec_i          (dec),
-      .pass_valid_i   (pass_valid),
-      .pass_ready_o   (pass_ready),
-      .pass_base_i    (pass_base),
+      .pass_valid_i   (pass_valid_i),
+      .pass_ready_o   (pass_ready_o),
+      .pass_base_i    (col_t'(pass_base_i)),
       .credit_return_i(look_valid && look_ready),
       .idx_req_valid_o(idx_req_valid),
       .idx_req_ready_i(idx_req_ready),
@@ -300,7 +301,6 @@ module irz_gemm_scan #(
       .err_valid_o (walk_err_valid),
       .err_o       (walk_err),
       .done_o      (walk_done),
-      .panel_cols_i(panel_cols_q),
       .seg_valid_i (seg_valid),
       .seg_ready_o (seg_ready),
       .seg_i       (seg),
@@ -313,9 +313,6 @@ module irz_gemm_scan #(
       .sum_valid_o (sum_valid),
       .sum_ready_i (sum_ready),
       .sum_o       (sum),
-      .pass_valid_o(pass_valid),
-      .pass_ready_i(pass_ready),
-      .pass_base_o (pass_base),
       .plan_valid_o(plan_valid_o),
       .plan_ready_i(plan_ready_i),
       .plan_o      (plan_o)

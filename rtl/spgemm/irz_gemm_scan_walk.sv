@@ -8,7 +8,6 @@ module irz_gemm_scan_walk (
     output logic                                                           err_valid_o,
     output irz_pkg::irz_err_t                                              err_o,
     output logic                                                           done_o,
-    input  logic                        [irz_gemm_scan_pkg::PanelColW-1:0] panel_cols_i,
     input  logic                                                           seg_valid_i,
     output logic                                                           seg_ready_o,
     input  irz_gemm_scan_pkg::seg_t                                        seg_i,
@@ -21,9 +20,6 @@ module irz_gemm_scan_walk (
     output logic                                                           sum_valid_o,
     input  logic                                                           sum_ready_i,
     output irz_gemm_scan_pkg::row_sum_t                                    sum_o,
-    output logic                                                           pass_valid_o,
-    input  logic                                                           pass_ready_i,
-    output irz_gemm_scan_pkg::col_t                                        pass_base_o,
     output logic                                                           plan_valid_o,
     input  logic                                                           plan_ready_i,
     output irz_pkg::irz_gemm_plan_t                                        plan_o
@@ -61,10 +57,6 @@ module irz_gemm_scan_walk (
   logic                           ext_has_q;
   col_t                           ext_min_q;
   col_t                           ext_max_q;
-  logic                           next_has_q;
-  logic           [PanelColW-1:0] next_min_q;
-  logic                           pass_valid_q;
-  col_t                           pass_base_q;
   logic                           done_q;
   logic                           halted_q;
   logic                           err_valid_q;
@@ -83,9 +75,6 @@ module irz_gemm_scan_walk (
   logic                           ext_has;
   col_t                           ext_min;
   col_t                           ext_max;
-  logic           [PanelColW-1:0] pass_end;
-  logic           [PanelColW-1:0] candidate;
-  logic                           candidate_valid;
   logic                           plan_push;
   irz_gemm_plan_t                 plan_in;
   logic                           plan_in_ready;
@@ -98,7 +87,7 @@ module irz_gemm_scan_walk (
   assign row_seg = (seg_i.kind == SegRow) || (seg_i.kind == SegReplay);
   assign empty_seg = !row_seg || (seg_i.count == '0);
   assign out_room = (plan_count <= OutCountW'(OutDepth - 2)) &&
-      (sum_count <= OutCountW'(OutDepth - 2)) && !pass_valid_q;
+      (sum_count <= OutCountW'(OutDepth - 2));
   assign take_index = !halted_q && seg_valid_i && !empty_seg && look_valid_i &&
       (!look_i.miss || fill_valid_i) && out_room;
   assign step = (!halted_q && seg_valid_i && empty_seg && out_room) || take_index;
@@ -136,13 +125,6 @@ module irz_gemm_scan_walk (
       ext_has = 1'b1;
     end
   end
-
-  // next panel pass starts at the first column at or beyond the end of this one
-  assign pass_end = PanelColW'(win_q.col_base) + panel_cols_i;
-  assign candidate = (PanelColW'(brow.first_col) >= pass_end) ? PanelColW'(brow.first_col) :
-      pass_end;
-  assign candidate_valid = has_blocks && !win_q.last_panel &&
-      (PanelColW'(brow.last_col) >= pass_end);
 
   // outputs
   always_comb begin
@@ -229,7 +211,6 @@ module irz_gemm_scan_walk (
       w2_valid_q <= 1'b0;
       index_q <= '0;
       half_q <= 1'b0;
-      pass_valid_q <= 1'b0;
       done_q <= 1'b0;
       halted_q <= 1'b0;
       err_valid_q <= 1'b0;
@@ -240,7 +221,6 @@ module irz_gemm_scan_walk (
       w2_valid_q <= 1'b0;
       index_q <= '0;
       half_q <= 1'b0;
-      pass_valid_q <= 1'b0;
       done_q <= 1'b0;
     end else begin
       w2_valid_q <= step;
@@ -262,10 +242,7 @@ module irz_gemm_scan_walk (
       end
 
       if (w2_valid_q && (w2_q.kind == SegWinEnd)) begin
-        pass_valid_q <= !win_q.last_panel;
         done_q <= w2_q.final_window;
-      end else if (pass_ready_i) begin
-        pass_valid_q <= 1'b0;
       end
     end
   end
@@ -304,23 +281,13 @@ module irz_gemm_scan_walk (
       win_q.half <= half_q;
       a_first_q <= w2_q.first;
       a_count_q <= w2_q.count;
-      next_has_q <= 1'b0;
-    end else if (w2_valid_q && candidate_valid && (!next_has_q || (candidate < next_min_q))) begin
-      next_has_q <= 1'b1;
-      next_min_q <= candidate;
-    end
-
-    if (w2_valid_q && (w2_q.kind == SegWinEnd)) begin
-      pass_base_q <= next_has_q ? floor8(col_t'(next_min_q)) : floor8(col_t'(pass_end));
     end
   end
 
-  assign pass_valid_o = pass_valid_q;
-  assign pass_base_o = pass_base_q;
   assign done_o = done_q;
   assign err_valid_o = err_valid_q;
   assign err_o = err_q;
-  assign busy_o = halted_q || err_valid_q || w2_valid_q || plan_valid_o || sum_valid_o || pass_valid_q;
+  assign busy_o = halted_q || err_valid_q || w2_valid_q || plan_valid_o || sum_valid_o;
 
 `ifndef SYNTHESIS
   property p_plan_room;

@@ -97,6 +97,9 @@ module irz_meta_fetch #(
   logic           plan_valid;
   logic           plan_ready;
   irz_gemm_plan_t plan;
+  logic pass_valid;
+  logic pass_ready;
+  logic [BlkDimW-1:0] pass_base;
 
   assign spmv_start = cmd_start_i && (cmd_i.desc.opcode == OpSpmv);
   assign gemm_cmd   = (cmd_i.desc.opcode == OpSpgemm) || (cmd_i.desc.opcode == OpSymbolic);
@@ -197,7 +200,10 @@ module irz_meta_fetch #(
       .btab_rd_rsp_i      (btab_rd_rsp_i),
       .plan_valid_o       (plan_valid),
       .plan_ready_i       (plan_ready),
-      .plan_o             (plan)
+      .plan_o             (plan),
+      .pass_valid_i       (pass_valid),
+      .pass_ready_o       (pass_ready),
+      .pass_base_i        (pass_base)
   );
 
   // k-merge and b index walk
@@ -232,7 +238,10 @@ module irz_meta_fetch #(
       .kgrp_o              (kgrp_o),
       .bcol_valid_o        (bcol_valid_o),
       .bcol_ready_i        (bcol_ready_i),
-      .bcol_o              (bcol_o)
+      .bcol_o              (bcol_o),
+      .pass_valid_o        (pass_valid),
+      .pass_ready_i        (pass_ready),
+      .pass_base_o         (pass_base)
   );
 
   // error events, spmv row pointers first

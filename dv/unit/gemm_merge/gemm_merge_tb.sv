@@ -157,7 +157,10 @@ module gemm_merge_tb;
       .kgrp_o              (kgrp),
       .bcol_valid_o        (bcol_valid),
       .bcol_ready_i        (bcol_ready),
-      .bcol_o              (bcol)
+      .bcol_o              (bcol),
+      .pass_valid_o        (),
+      .pass_ready_i        (1'b1),
+      .pass_base_o         ()
   );
 
   function automatic int unsigned urand(int unsigned limit);

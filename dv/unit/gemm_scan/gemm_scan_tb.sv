@@ -59,6 +59,11 @@ module gemm_scan_tb;
   int unsigned     windows;
   int unsigned     entries;
   int unsigned     errors;
+  int unsigned     pass_bases[$];
+  logic            pass_valid;
+  logic            pass_ready;
+  logic [BlkDimW-1:0] pass_base;
+  irz_gemm_win_t   pass_win;
 
   initial clk = 1'b0;
   always #1 clk = !clk;
@@ -94,8 +99,27 @@ module gemm_scan_tb;
       .btab_rd_rsp_i      (btab_rsp),
       .plan_valid_o       (scan_plan_valid),
       .plan_ready_i       (plan_ready),
-      .plan_o             (scan_plan)
+      .plan_o             (scan_plan),
+      .pass_valid_i       (pass_valid),
+      .pass_ready_o       (pass_ready),
+      .pass_base_i        (pass_base)
   );
+
+  // the k-merge's next-pass report, played from the reference when the scan runs alone
+  always @(posedge clk) begin
+    if (!rst_n || kill || cmd_start) begin
+      pass_valid <= 1'b0;
+    end else begin
+      if (pass_valid && pass_ready) pass_valid <= 1'b0;
+      if (!use_fetch && scan_plan_valid && plan_ready) begin
+        if (scan_plan.kind == PlanWinStart) pass_win = scan_plan.win;
+        if (scan_plan.kind == PlanWinEnd && !pass_win.last_panel) begin
+          pass_valid <= 1'b1;
+          pass_base  <= BlkDimW'(pass_bases.pop_front());
+        end
+      end
+    end
+  end
 
   gemm_scan_tb_rd #(
       .Quota(4)
@@ -477,14 +501,16 @@ module gemm_scan_tb;
       push_end();
       windows++;
       if (last) break;
+      // the smallest column at or beyond the pass end over the row's B rows
       for (longint unsigned pos = a_ptr[r]; pos < a_ptr[r+1]; pos++) begin
         int unsigned k = a_idx[pos];
-        if (b_ptr[k+1] > b_ptr[k]) begin
-          if (b_first_col(k) >= stop && b_first_col(k) < next) next = b_first_col(k);
-          else if (b_first_col(k) < stop && b_last_col(k) >= stop && stop < next) next = stop;
+        for (longint unsigned q = b_ptr[k]; q < b_ptr[k+1]; q++) begin
+          if (b_idx[q] >= stop && b_idx[q] < next) next = b_idx[q];
         end
       end
+      if (next == 32'hffff_ffff) next = stop;
       base  = floor8(next);
+      pass_bases.push_back(base);
       first = 1'b0;
     end
   endfunction
@@ -499,6 +525,7 @@ module gemm_scan_tb;
     limit = (Cfg.AwinBytes / 2) / (16 * elem_bytes_in(dtype));
     if (limit > MergeEntries || opcode == OpSymbolic) limit = MergeEntries;
     expected.delete();
+    pass_bases.delete();
     half = 0;
     windows = 0;
     entries = 0;
