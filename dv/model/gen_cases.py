@@ -754,19 +754,31 @@ def queue_cases():
 DIRECTED = ("spmv_hand_fp32_4x4", "spmv_nan_inf_fp32_4x4", "spmv_cancel_fp32_4x4")
 
 
-def write_lists(folder, names, future):
-    path = os.path.join(folder, "top_tests.txt")
+def write_list(path, lines, names, kept_first=False):
     kept = []
     if os.path.exists(path):
         with open(path) as old:
             kept = [line for line in old if line.split() and line.split()[0] not in names]
     with open(path, "w") as out:
-        for seed, name in enumerate(names, 1):
-            root = "dv/tests/cases" if name in DIRECTED else "build/cases"
-            # performance targets are stated for a memory without ready stalls
-            quiet = " +rd_stall=0 +wr_stall=0" if name.startswith("spmv_perf") else ""
-            out.write("%s +case=%s/%s +seed=%d%s\n" % (name, root, name, seed, quiet))
-        out.writelines(kept)
+        out.writelines(kept + lines if kept_first else lines + kept)
+
+
+def write_lists(folder, names, perf_names, future, variants):
+    import gen_future
+    lines = []
+    for seed, name in enumerate(names, 1):
+        root = "dv/tests/cases" if name in DIRECTED else "build/cases"
+        # performance targets are stated for a memory without ready stalls
+        quiet = " +rd_stall=0 +wr_stall=0" if name.startswith("spmv_perf") else ""
+        quiet += gen_future.EXTRA_PLUSARGS.get(name, "")
+        lines.append("%s +case=%s/%s +seed=%d%s\n" % (name, root, name, seed, quiet))
+    for seed, (name, case_name, plusargs) in enumerate(variants, len(names) + 1):
+        lines.append("%s +case=build/cases/%s +seed=%d %s\n" % (name, case_name, seed, plusargs))
+    write_list(os.path.join(folder, "top_tests.txt"), lines,
+               set(names) | {name for name, _, _ in variants})
+    lines = ["%s +case=build/cases/%s +seed=%d +rd_stall=0 +wr_stall=0\n" % (name, name, seed)
+             for seed, name in enumerate(perf_names, 1)]
+    write_list(os.path.join(folder, "perf_tests.txt"), lines, set(perf_names), kept_first=True)
     with open(os.path.join(folder, "future_cases.txt"), "w") as out:
         out.write("# not in this build: written by gen_cases.py --future, run once the unit lands\n")
         for seed, name in enumerate(future, 1):
@@ -776,34 +788,44 @@ def write_lists(folder, names, future):
 def main():
     parser = argparse.ArgumentParser(description="write top-level cases")
     parser.add_argument("--out", default="build/cases")
-    parser.add_argument("--perf", action="store_true", help="also write the performance case")
+    parser.add_argument("--perf", action="store_true", help="also write the performance cases")
     parser.add_argument("--future", action="store_true",
                         help="also write the cases of commands not in this build")
     parser.add_argument("--only", default=None, help="comma-separated case names")
     parser.add_argument("--lists", default=None,
-                        help="folder for top_tests.txt and future_cases.txt (implies every case)")
+                        help="folder for top_tests.txt, perf_tests.txt and future_cases.txt "
+                             "(implies every case)")
     args = parser.parse_args()
 
+    import gen_future
     makers = list(spmv_cases()) + list(queue_cases())
+    perf = []
     if args.perf or args.lists:
         makers.append(case_perf)
+        perf.append(gen_future.case_spgemm_perf)
+    makers += list(gen_future.spgemm_cases())
     future = []
     if args.future or args.lists:
-        import gen_future
         future = list(gen_future.future_cases())
     only = set(args.only.split(",")) if args.only else None
-    names, future_names, written = [], [], 0
+    names, perf_names, future_names, written = [], [], [], 0
     start = time.time()
-    for maker in makers + future:
+    for maker in makers + perf + future:
         case = maker()
-        (future_names if maker in future else names).append(case.name)
+        if maker in future:
+            future_names.append(case.name)
+        elif maker in perf:
+            perf_names.append(case.name)
+        else:
+            names.append(case.name)
         if only and case.name not in only:
             continue
         case.write(args.out)
         written += 1
-    assert len(set(names + future_names)) == len(names + future_names), "case names repeat"
+    every = names + perf_names + future_names
+    assert len(set(every)) == len(every), "case names repeat"
     if args.lists:
-        write_lists(args.lists, names, future_names)
+        write_lists(args.lists, names, perf_names, future_names, gen_future.SPGEMM_VARIANTS)
     print("%d cases in %s (%.1f s)" % (written, args.out, time.time() - start))
 
 

@@ -4,4 +4,5 @@ dv/tb/irz_tb_pkg.sv
 dv/tb/irz_tb_axi_rd.sv
 dv/tb/irz_tb_axi_wr.sv
 dv/tb/irz_tb_host.sv
+dv/tb/irz_tb_csr_check.sv
 dv/tb/irz_tb.sv

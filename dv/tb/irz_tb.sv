@@ -107,6 +107,17 @@ module irz_tb;
     );
   end
 
+  irz_tb_csr_check #(
+      .NumWr(NumWr)
+  ) csr_check (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .apb_req_i(apb_req),
+      .apb_rsp_i(apb_rsp),
+      .wr_req_i(wr_req),
+      .wr_rsp_i(wr_rsp)
+  );
+
   // outputs quiet in reset
   always @(posedge clk) begin
     if (guard && cycle > 2) begin

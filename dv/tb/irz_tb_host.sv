@@ -135,6 +135,19 @@ module irz_tb_host (
     if (err) fail($sformatf("apb read %h: unexpected PSLVERR", addr));
   endtask
 
+  // the low word does not latch the high word, so the high word is read on both sides of it
+  task automatic read_count(logic [ApbAddrW-1:0] low_addr, logic [ApbAddrW-1:0] high_addr,
+                            output longint unsigned value);
+    logic [31:0] high;
+    logic [31:0] low;
+    logic [31:0] high_again;
+    reg_read(high_addr, high);
+    reg_read(low_addr, low);
+    reg_read(high_addr, high_again);
+    if (high != high_again) reg_read(low_addr, low);
+    value = {high_again, low};
+  endtask
+
   // host bookkeeping of accepted writes
   function automatic void track_write(logic [ApbAddrW-1:0] addr, logic [31:0] data);
     logic [QueueIdxW-1:0] queue = addr[11:8];
@@ -404,6 +417,32 @@ module irz_tb_host (
         // a missed target fails the case only after the results are checked
         if (ratio * 100.0 < real'(dec(t[3]))) begin
           perf_missed = $sformatf("perf %s: ratio %0.3f below target %0d%%", t[1], ratio, dec(t[3]));
+        end
+      end
+      "perf_busy": begin
+        longint unsigned cycles;
+        longint unsigned busy;
+        longint unsigned expected;
+        real ratio;
+        bus_get(1'b1);
+        read_count(RegPerfCyclesLo, RegPerfCyclesHi, cycles);
+        read_count(RegPerfBusyLo, RegPerfBusyHi, busy);
+        bus_put();
+        ratio = (cycles == 0) ? 0.0 : real'(busy) / (4.0 * real'(cycles));
+        $display("PERF %s cycles=%0d busy_cycles=%0d ratio=%0.3f target=%0d", t[1], cycles, busy,
+                 ratio, dec(t[2]));
+        expected = (t.size() > 3) ? longint'(dec(t[3])) : busy;
+        if (busy != expected) begin
+          fail($sformatf(
+               "perf %s: PERF_BUSY expected %0d got %0d (PERF_CYCLES %0d)",
+               t[1],
+               expected,
+               busy,
+               cycles
+               ));
+        end
+        if (ratio * 100.0 < real'(dec(t[2]))) begin
+          perf_missed = $sformatf("perf %s: busy %0.3f below target %0d%%", t[1], ratio, dec(t[2]));
         end
       end
       "irq_expect": begin
