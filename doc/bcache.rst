@@ -245,6 +245,10 @@ The fill count must be at most 10% above the next-use reference and below the LR
    * - ``bc_cyclic_rows``
      - IrzTestCfg
      - nine rows spanning every set, fills against the next-use and LRU references
+   * - ``bc_lru_ties``
+     - IrzTestCfg
+     - a miss in a set of unpinned lines that no queued k-group names, after the line in way 0 was
+       used again, so only recency picks the victim, fills compared exactly with the reference
    * - ``bc_one_set_pinned``, ``bc_one_set_fp64``
      - IrzTestCfg
      - every k-group in one set with three times more lines than ways, so the check waits on pins

@@ -24,24 +24,26 @@ column says whether that test exists in this repository today.
      - serious
      - The fit test and the split threshold both use max - floor8(min) < P, and every later panel
        base is rounded down to 8.
-     - SPGEMM cases with window extents of exactly P and P + 1 after rounding (columns 5..132 and
-       7..2054). Generated, not run: SPGEMM is not in this build.
+     - Top-level ``spgemm_window_c<first>_<last>_<type>``: extents of P - 1 and P after rounding
+       for W = 1, 4, 8, 16 and 32 in every type, and columns 5..132, 7..2054, 3..2050 and 5..68
+       (present, passing).
    * - R2
      - A fully dense 4,096-square A gives 1,024 blocks (64 KB) per block row. No window size fits the
        A buffer half, so the window former has no legal choice and hangs.
      - serious
      - A one-row window and every panel pass use the A half as a FIFO in k order. The A-fit test
        applies only to windows of two rows or more.
-     - SPGEMM cases with an A row of 2,000 FP32 blocks and one of 1,000 FP64 blocks, and SYMBOLIC on
-       the same A. Generated, not run.
+     - Top-level ``spgemm_long_row_fp32_2000``, ``spgemm_long_row_fp64_1000``,
+       ``symbolic_long_row_2000`` and ``symbolic_long_row_1000`` (present, passing).
    * - R3
      - An FP64 SPGEMM C row spanning 1,500 blocks. Panels were 2,048 blocks wide, the whole
        accumulator, so the row overran the half that was draining.
      - serious
      - The half capacity H is 2,048 blocks for 4-byte accumulators and 1,024 for FP64. Rows split at
        H and panels are H wide.
-     - FP64 and FP32 SPGEMM cases with C rows of H - 1, H and 3H + 5 blocks of extent. Generated, not
-       run.
+     - Top-level ``spgemm_extent_<type>_h<H>`` with C rows of H - 1, H and 3H + 5 blocks of extent
+       in every type, ``spgemm_extent_dense_fp32_h2048`` and ``spgemm_extent_dense_fp64_h1024``
+       (present, passing).
    * - R4
      - SPMM BF16 with ncols = 128 and ldc = 128 drained all 128 panel column blocks (512 columns),
        overwriting later rows and writing past the region. SPMV with n = 5 wrote y elements 5 to 7.
@@ -60,8 +62,8 @@ column says whether that test exists in this repository today.
      - Records use their own write channel and outstanding counter, exempt from kill and from the
        per-command B count. A record write error goes to the error register and the error interrupt.
      - Top-level ``queue_read_error_abort``: SLVERR in mid-SPMV while another queue with pending
-       descriptors is aborted, one record per committed descriptor (present, passing). The SPGEMM form
-       is generated, not run.
+       descriptors is aborted, one record per committed descriptor, and its SPGEMM form
+       ``spgemm_read_error_abort`` (both present, passing).
    * - R6
      - Each SpMV A block was written into and read from a single-port staging RAM, 1.5 accesses per
        cycle, capping a unit at 0.5 blocks per cycle (53% useful beats). A slow context also blocked
@@ -93,15 +95,16 @@ column says whether that test exists in this repository today.
      - serious
      - B row metadata sits in a k-indexed table read once per distinct k. Windows go up to 32 rows
        (P = 64), and k-groups over 16 members are split. About 81% is estimated.
-     - SPGEMM performance test (block units at least 70% busy). Not yet written.
+     - ``spgemm_perf_fp32_banded_4096`` in ``make perf``: 74.7% busy, 27,672 cycles (present,
+       passing).
    * - R10
      - Cyclic reuse of 9 long B rows, each spanning every set. LRU among unpinned ways misses on every
        access.
      - moderate
      - The victim is the unpinned way whose block row appears furthest ahead in the 64-entry
        lookahead, or not at all, with LRU breaking ties.
-     - B cache unit test with the cyclic 9-row pattern against a next-use reference. Not yet written:
-       the B cache is not in this build.
+     - B cache unit tests ``bc_cyclic_rows`` and ``bc_cyclic_default_cfg``: fills equal the
+       next-use reference (480 and 1,408) against 720 and 3,456 for LRU (present, passing).
    * - R11
      - A ring is full. Word 0 of a ninth descriptor is dropped, words 1 to 31 land in a slot freed
        later, and the doorbell commits a mixed descriptor. A doorbell on a full ring overwrote pending
@@ -117,7 +120,8 @@ column says whether that test exists in this repository today.
      - moderate
      - B's row pointers and indices are checked only for the rows that A references, and the model
        checks the same entries.
-     - SPGEMM cases with malformed B rows referenced and not referenced. Generated, not run.
+     - Top-level ``spgemm_b_<fault>_referenced`` and ``spgemm_b_<fault>_unreferenced`` for five
+       faults, and their SYMBOLIC forms (present, passing).
    * - R13
      - SpMV x reads. Four random 16-byte reads per cycle on 8 single-port banks load the banks to 91%.
      - moderate

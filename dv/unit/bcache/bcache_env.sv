@@ -491,6 +491,48 @@ module bcache_env #(
         end
       end
 
+      // next-use ties broken by recency: a refreshed line must outlive older lines that no
+      // queued k-group names
+      "lrutie": begin
+        kgroup_t seq[$];
+        longint unsigned bpl;
+        longint unsigned expect_next;
+        int unsigned reps;
+        if (!$value$plusargs("reps=%d", reps)) reps = 4;
+        bpl = 256 / (16 << elem_shift_in(dtype));
+        start_command(OpSpgemm, dtype, 64'h0000_0040_5000_0000, (Ways + 1) * Sets * bpl);
+        for (int r = 0; r < int'(reps); r++) begin
+          int unsigned order[$];
+          order.delete();
+          for (int w = 0; w < int'(Ways); w++) order.push_back(w);
+          order.push_back(0);
+          order.push_back(Ways);
+          order.push_back(0);
+          // the refreshed line sits in way 0, and each phase drains before the next one, so at the
+          // miss every way is unpinned, no queued k-group names one, and only recency decides
+          foreach (order[i]) begin
+            kgroup_t g;
+            int unsigned line;
+            line = order[i];
+            g.k = BlkDimW'(1000 * r + line);
+            g.kmask = 4'hf;
+            g.b_first = (line * Sets + r % Sets) * bpl;
+            g.b_count = bpl;
+            seq.push_back(g);
+            add_kgroup(g, 1'b0);
+            if (i >= int'(Ways)) drain(400000);
+          end
+        end
+        drain(400000);
+        expect_next =
+            reference_fills(seq, block_bytes, 0, Sets, Ways, Cfg.Lookahead, 0, 1'b1, KeyW);
+        $display("lrutie: fills %0d, next-use reference with recency ties %0d", fills, expect_next);
+        if (fills != expect_next) begin
+          $error("fills differ from the next-use reference");
+          errors++;
+        end
+      end
+
       // every k-group in one set, more lines than ways
       "oneset": begin
         int unsigned distinct;
