@@ -8,6 +8,10 @@ simulation exits 0 and the last non-empty line of its output, not counting Veril
 '- ...' trailer lines, contains PASS. Tests named in dv/tests/known_failing.txt are run and
 reported, and do not fail the run.
 
+With --perf only the top-level tests of dv/tests/perf_tests.txt run, every 'PERF' line they
+print is reported beside its requirement, and known failures are not excused. A test listed in
+perf_tests.txt is left out of the other runs unless it is named with --test.
+
 Environment: TEST_JOBS (parallel tests, default 2 or make's -j), TEST_TIMEOUT (seconds per
 test, default 2400), BUILD_TIMEOUT (seconds per build, default 1800).
 """
@@ -18,6 +22,7 @@ import json
 import os
 import re
 import shlex
+import signal
 import subprocess
 import sys
 import time
@@ -90,22 +95,105 @@ def read_known_failing(root):
     return known
 
 
-def benches(root, build_root):
+TOP_TESTS = os.path.join("dv", "tests", "top_tests.txt")
+PERF_TESTS = os.path.join("dv", "tests", "perf_tests.txt")
+
+
+def benches(root, build_root, perf=False):
     """(bench name, top module, file list, tests file, build dir) for every testbench."""
     found = []
     unit_root = os.path.join(root, "dv", "unit")
-    if os.path.isdir(unit_root):
+    if os.path.isdir(unit_root) and not perf:
         for name in sorted(os.listdir(unit_root)):
             directory = os.path.join("dv", "unit", name)
             if os.path.isdir(os.path.join(root, directory)):
                 found.append((name, name + "_tb", os.path.join(directory, "files.f"),
                               os.path.join(directory, "tests.txt"),
                               os.path.join(build_root, "unit-" + name)))
-    top_tests = os.path.join("dv", "tests", "top_tests.txt")
+    top_tests = PERF_TESTS if perf else TOP_TESTS
     if os.path.exists(os.path.join(root, top_tests)):
         found.append(("top", "irz_tb", os.path.join("dv", "tb", "files.f"), top_tests,
                       os.path.join(build_root, "top")))
     return found
+
+
+def top_level_tests(root, named):
+    """Tests of top_tests.txt less the performance cases, which run only when named."""
+    perf = read_tests(os.path.join(root, PERF_TESTS))
+    perf_names = {test[0] for test in perf}
+    tests = [test for test in read_tests(os.path.join(root, TOP_TESTS))
+             if test[0] not in perf_names or test[0] in named]
+    listed = {test[0] for test in tests}
+    return tests + [test for test in perf if test[0] in named and test[0] not in listed]
+
+
+def perf_fields(text):
+    """key=value fields of a PERF line, after 'PERF <name>'."""
+    fields = {}
+    for word in text.split()[2:]:
+        key, _, value = word.partition("=")
+        if value:
+            fields[key] = value
+    return fields
+
+
+def perf_requirement(root, plusargs, name, fields):
+    """Required ratio in percent: the line's own target, else the case script's perf_end."""
+    if "target" in fields:
+        return float(fields["target"].rstrip("%"))
+    for arg in plusargs:
+        if arg.startswith("+case="):
+            script = os.path.join(root, arg[len("+case="):], "script.txt")
+            if os.path.exists(script):
+                with open(script) as handle:
+                    for line in handle:
+                        words = line.split()
+                        if len(words) >= 4 and words[0] == "perf_end" and words[1] == name:
+                            return float(words[-1])
+    return None
+
+
+def perf_report(root, test, log_path):
+    """Print every PERF line of a test beside its requirement; True when all are met."""
+    name, plusargs = test
+    lines = []
+    if log_path and os.path.exists(log_path):
+        with open(log_path, errors="replace") as handle:
+            lines = [line.strip() for line in handle if line.startswith("PERF ")]
+    if not lines:
+        print("MISS        %-40s no PERF line in %s" % (name, os.path.relpath(log_path, root)))
+        return False
+    met = True
+    for line in lines:
+        figure = line.split()[1]
+        fields = perf_fields(line)
+        required = perf_requirement(root, plusargs, figure, fields)
+        others = " ".join("%s=%s" % (key, value) for key, value in fields.items()
+                          if key not in ("ratio", "target"))
+        if "ratio" not in fields or required is None:
+            print("MISS        %-40s no ratio or requirement: %s" % (figure, line))
+            met = False
+            continue
+        percent = 100.0 * float(fields["ratio"])
+        verdict = "MET " if percent >= required else "MISS"
+        met = met and percent >= required
+        print("%s        %-40s %.1f%% (requirement >= %g%%)  %s" %
+              (verdict, figure, percent, required, others))
+    return met
+
+
+def run_group(command, cwd, output, timeout):
+    """Run a command in its own process group, so a time-out also stops its make and compilers."""
+    with subprocess.Popen(command, cwd=cwd, stdout=output, stderr=subprocess.STDOUT,
+                          start_new_session=True) as process:
+        try:
+            stdout, _ = process.communicate(timeout=timeout)
+        except subprocess.TimeoutExpired as expired:
+            os.killpg(process.pid, signal.SIGKILL)
+            stdout, _ = process.communicate()
+            expired.stdout = stdout
+            raise expired
+    return subprocess.CompletedProcess(command, process.returncode, stdout)
 
 
 def build(root, bench):
@@ -131,15 +219,18 @@ def build(root, bench):
     command = (["verilator"] + VERILATOR_FLAGS + hierarchical +
                ["--top-module", top, "-Mdir", build_dir, "-o", "V" + top] + waivers + files)
     timeout = int(os.environ.get("BUILD_TIMEOUT", "1800"))
+    start = time.time()
     with open(log_path, "w") as log:
         log.write(" ".join(shlex.quote(part) for part in command) + "\n")
         log.flush()
         try:
-            result = subprocess.run(command, cwd=root, stdout=log, stderr=subprocess.STDOUT,
-                                    timeout=timeout)
+            result = run_group(command, root, log, timeout)
         except subprocess.TimeoutExpired:
             log.write("build timed out after %d s\n" % timeout)
             return False
+    # the mutant runner starts the rows of slow builds first
+    with open(os.path.join(build_dir, "build-seconds.txt"), "w") as handle:
+        handle.write("%.0f\n" % (time.time() - start))
     return result.returncode == 0
 
 
@@ -165,8 +256,7 @@ def run_test(root, bench, test):
     timeout = int(os.environ.get("TEST_TIMEOUT", "2400"))
     start = time.time()
     try:
-        result = subprocess.run(command, cwd=root, stdout=subprocess.PIPE,
-                                stderr=subprocess.STDOUT, timeout=timeout)
+        result = run_group(command, root, subprocess.PIPE, timeout)
         output = result.stdout.decode(errors="replace")
         if result.returncode < 0:
             status = "crash"
@@ -215,6 +305,8 @@ def main():
     parser.add_argument("--root", default=".", help="repository root (default .)")
     parser.add_argument("--build-root", help="build folder (default ROOT/build)")
     parser.add_argument("--results", help="write per-test results as JSON")
+    parser.add_argument("--perf", action="store_true",
+                        help="run the performance cases of dv/tests/perf_tests.txt")
     parser.add_argument("--list-files", nargs="+", metavar="LIST",
                         help="print the flattened source files of these .f lists and exit")
     args = parser.parse_args()
@@ -228,12 +320,15 @@ def main():
         print(" ".join(files))
         return 0
     build_root = os.path.abspath(args.build_root or os.path.join(root, "build"))
-    known = read_known_failing(root)
+    known = {} if args.perf else read_known_failing(root)
     selected = []
-    for bench in benches(root, build_root):
+    for bench in benches(root, build_root, args.perf):
         if args.unit and bench[0] != args.unit:
             continue
-        tests = read_tests(os.path.join(root, bench[3]))
+        if bench[0] == "top" and not args.perf:
+            tests = top_level_tests(root, args.test)
+        else:
+            tests = read_tests(os.path.join(root, bench[3]))
         if args.test:
             tests = [test for test in tests if test[0] in args.test]
         if args.unit or tests:
@@ -246,7 +341,7 @@ def main():
 
     results = {}
     model_tests = []
-    if not args.test and args.unit in (None, "model"):
+    if not args.test and not args.perf and args.unit in (None, "model"):
         model_tests.append(("model_self_check",
                             ["dv/model/check_model.py", os.path.join("build", "model", "cases")]))
     if any(bench[0] == "top" for bench, _ in selected):
@@ -293,12 +388,20 @@ def main():
             print("FAIL        %-40s %-11s %6.1f s  %s" %
                   (name, status, seconds, os.path.relpath(log_path, root) if log_path else ""))
     failed += sum(1 for key in results if key.endswith(":(none)"))
+    if args.perf:
+        for bench, tests in selected:
+            for test in tests:
+                if not perf_report(root, test, results[test[0]][2]) and \
+                        results[test[0]][0] == "pass":
+                    passed -= 1
+                    failed += 1
     if args.results:
         with open(args.results, "w") as handle:
             json.dump({name: value[0] for name, value in results.items()}, handle, indent=1)
     for bench, tests in selected:
         os.makedirs(bench[4], exist_ok=True)
-        with open(os.path.join(bench[4], "results.json"), "w") as handle:
+        summary = "perf-results.json" if args.perf else "results.json"
+        with open(os.path.join(bench[4], summary), "w") as handle:
             json.dump({t[0]: results[t[0]][0] for t in tests if t[0] in results}, handle, indent=1)
     if known_failing:
         print("%d known failing" % known_failing)

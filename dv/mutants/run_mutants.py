@@ -5,6 +5,10 @@ Rows of the units listed in units.txt are run. A mutant is killed when its test 
 failing assertion, a mismatch or the testbench watchdog). A build error, a simulator crash,
 a time-out or a line that no longer holds the old text is not a kill and fails the run, as
 does a survivor without a waiver reason. Copies live in build/mutants/<id>/.
+
+TEST_JOBS rows run at once (default 2). Rows start longest first, so a slow testbench build does
+not finish last: by the durations of the last run kept in build/mutants/durations.json, else by
+the last build time of the testbench that runs the row's test.
 """
 
 import argparse
@@ -14,9 +18,12 @@ import os
 import shutil
 import subprocess
 import sys
+import time
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
+sys.path.insert(0, os.path.dirname(HERE))
+import run_tests  # noqa: E402
 COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "waiver"]
 SKIP = {"build", ".git", ".venv", "__pycache__"}
 
@@ -58,7 +65,40 @@ def apply(row, copy):
     return ""
 
 
+DURATIONS = os.path.join(ROOT, "build", "mutants", "durations.json")
+
+
+def read_durations():
+    if os.path.exists(DURATIONS):
+        with open(DURATIONS) as handle:
+            return json.load(handle)
+    return {}
+
+
+def build_seconds():
+    """Build time of the testbench that runs each test, from the last build in build/."""
+    seconds = {}
+    for bench in run_tests.benches(ROOT, os.path.join(ROOT, "build")):
+        path = os.path.join(bench[4], "build-seconds.txt")
+        if not os.path.exists(path):
+            continue
+        with open(path) as handle:
+            value = float(handle.read().strip() or 0)
+        tests = run_tests.read_tests(os.path.join(ROOT, bench[3]))
+        if bench[0] == "top":
+            tests += run_tests.read_tests(os.path.join(ROOT, run_tests.PERF_TESTS))
+        for test in tests:
+            seconds[test[0]] = value
+    return seconds
+
+
 def run_row(row):
+    start = time.time()
+    outcome = run_copy(row)
+    return outcome + (time.time() - start,)
+
+
+def run_copy(row):
     copy = os.path.join(ROOT, "build", "mutants", row["id"])
     if os.path.exists(copy):
         shutil.rmtree(copy)
@@ -95,11 +135,19 @@ def main():
     if args.id:
         rows = [row for row in rows if row["id"] in args.id]
     jobs = int(os.environ.get("TEST_JOBS", "2"))
+    durations = read_durations()
+    builds = build_seconds()
+    order = sorted(rows, key=lambda row: -durations.get(row["id"], builds.get(row["test"], 0.0)))
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        outcomes = list(pool.map(run_row, rows))
+        results = dict(zip([row["id"] for row in order], pool.map(run_row, order)))
+    outcomes = [results[row["id"]] for row in rows]
+    durations.update({row["id"]: outcome[2] for row, outcome in zip(rows, outcomes)})
+    os.makedirs(os.path.dirname(DURATIONS), exist_ok=True)
+    with open(DURATIONS, "w") as handle:
+        json.dump(durations, handle, indent=1)
 
     passed = failed = 0
-    for row, (outcome, detail) in zip(rows, outcomes):
+    for row, (outcome, detail, _) in zip(rows, outcomes):
         if outcome == "killed":
             passed += 1
             verdict = "PASS"

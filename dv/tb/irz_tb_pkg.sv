@@ -106,24 +106,28 @@ package irz_tb_pkg;
   // text helpers
 
   function automatic void split(string line, ref string tokens[$]);
-    string word = "";
+    int start = -1;
     tokens.delete();
     for (int i = 0; i < line.len(); i++) begin
       byte c = line.getc(i);
-      if (c == "#" && word.len() == 0 && tokens.size() == 0) return;
-      if (c == " " || c == "\t" || c == "\n" || c == "\r") begin
-        if (word.len() != 0) tokens.push_back(word);
-        word = "";
-      end else begin
-        word = {word, string'(c)};
+      bit space = c == " " || c == "\t" || c == "\n" || c == "\r";
+      if (start < 0) begin
+        if (space) continue;
+        if (c == "#" && tokens.size() == 0) return;
+        start = i;
+      end else if (space) begin
+        tokens.push_back(line.substr(start, i - 1));
+        start = -1;
       end
     end
-    if (word.len() != 0) tokens.push_back(word);
+    if (start >= 0) tokens.push_back(line.substr(start, line.len() - 1));
   endfunction
 
+  // digits are placed from the right, so a long number keeps its low AxiDataW bits
   function automatic logic [AxiDataW-1:0] hex(string text);
     logic [AxiDataW-1:0] value = '0;
-    for (int i = 0; i < text.len(); i++) begin
+    int unsigned position = 0;
+    for (int i = text.len() - 1; i >= 0; i--) begin
       byte c = text.getc(i);
       logic [3:0] digit;
       if (c >= "0" && c <= "9") digit = 4'(c - 8'("0"));
@@ -134,7 +138,8 @@ package irz_tb_pkg;
         $display("FAIL case=%s seed=%0d bad hex number \"%s\"", case_name, seed, text);
         $fatal(1, "bad case file");
       end
-      value = {value[AxiDataW-5:0], digit};
+      if (position < AxiDataW / 4) value[4*position+:4] = digit;
+      position++;
     end
     return value;
   endfunction

@@ -58,6 +58,8 @@ make lint elab test mutants
 
 `.ci/run` installs what these targets need and runs the same command.
 
+`make perf` runs the performance cases outside CI and prints each figure beside its requirement.
+
 ## Measured results
 
 Each figure names the make target that measured it. Targets are those of the requirements.
