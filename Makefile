@@ -21,10 +21,10 @@ LINT_BUILDS := $(foreach c,$(COMMON_CELLS),$(c):-) \
                $(if $(TOP_LIST),irz_spgemm_top:$(TOP_LIST))
 ELAB_BUILDS := $(if $(TOP_LIST),irz_spgemm_top:$(TOP_LIST),$(LINT_BUILDS))
 
-.PHONY: help lint elab test test-unit mutants model synth clean
+.PHONY: help lint elab test test-unit perf mutants model synth clean
 
 help:
-	@echo "targets: lint elab test test-unit UNIT=<name> mutants model synth TOP=<module> clean"
+	@echo "targets: lint elab test test-unit UNIT=<name> perf mutants model synth TOP=<module> clean"
 
 lint:
 	@mkdir -p $(BUILD)/lint; pass=0; fail=0; \
@@ -42,14 +42,21 @@ lint:
 
 # the gather directory's reset loops exceed read_slang's default unroll tally, so it is raised
 # slang drives undriven bits with x, so they show as x constants on module-level connections
+# check takes time in the square of a cell's width, and the flop arrays of the design give bitwise
+# cells of up to 32,768 bits. Such cells of 256 bits or more are split into single-bit gates
+# first, which keeps every driver, load and loop.
+ELAB_WIDE := t:\$$mux t:\$$bwmux t:\$$demux %u %u r:WIDTH>=256 %i
+ELAB_WIDE_LOGIC := t:\$$and t:\$$or t:\$$xor t:\$$xnor t:\$$not %u %u %u %u r:Y_WIDTH>=256 %i
+
 elab:
 	@mkdir -p $(BUILD)/elab; pass=0; fail=0; \
 	for build in $(ELAB_BUILDS); do \
 	  top=$${build%%:*}; list=$${build#*:}; log=$(BUILD)/elab/$$top.log; il=$(BUILD)/elab/$$top.il; \
 	  files="-f rtl/common.f"; [ "$$list" = "-" ] || files="$$files -f $$list"; \
 	  if ! yosys -q -l $$log -p "read_slang -D SYNTHESIS --ignore-assertions --unroll-limit=65536 $$files --top $$top; \
-	      hierarchy -check -top $$top; proc; flatten; opt_clean; write_rtlil $$il; check -assert; \
-	      select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr" > /dev/null 2>&1; then \
+	      hierarchy -check -top $$top; proc; flatten; opt_clean; write_rtlil $$il; \
+	      select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	      simplemap $(ELAB_WIDE); simplemap $(ELAB_WIDE_LOGIC); check -assert" > /dev/null 2>&1; then \
 	    echo "FAIL  elab $$top: latch, loop, multiple driver or read error ($$log)"; fail=$$((fail + 1)); \
 	  elif grep -E "^  connect .*[0-9]+'[01xz]*x" $$il >> $$log; then \
 	    echo "FAIL  elab $$top: undriven bits ($$log)"; fail=$$((fail + 1)); \
@@ -66,6 +73,10 @@ test:
 test-unit:
 	@[ -n "$(UNIT)" ] || { echo "usage: make test-unit UNIT=<name>"; exit 1; }
 	@$(PYTHON) dv/run_tests.py --unit $(UNIT)
+
+# performance cases, run outside CI
+perf:
+	@$(PYTHON) dv/run_tests.py --perf
 
 mutants:
 	@$(PYTHON) dv/mutants/run_mutants.py
@@ -86,7 +97,8 @@ model:
 	echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
 
 # synthesis of one module through the reference flow, reporting setup slack at the slow corner;
-# PARAMS="Name value ..." overrides top-level parameters
+# PARAMS="Name value ..." overrides top-level parameters; the block array does not map flat in
+# reasonable time, so it is built bottom-up by its own script
 SYNTH_DIR = $(abspath $(BUILD)/synth-$(TOP))
 SYNTH_LIST = $(if $(filter irz_spgemm_top,$(TOP)),$(TOP_LIST),$(firstword $(wildcard rtl/$(TOP).f rtl/*/$(TOP).f)))
 # a module without a list of its own takes every file of its folder
@@ -95,6 +107,9 @@ SYNTH_FOLDER = $(if $(SYNTH_LIST),,$(filter-out rtl/common/%,$(wildcard $(dir $(
 synth:
 	@[ -n "$(TOP)" ] || { echo "usage: make synth TOP=<module>"; exit 1; }
 	@[ -n "$(FLOW_HOME)" ] || { echo "FLOW_HOME is not set"; exit 1; }
+ifneq ($(filter irz_block_array irz_block_unit,$(TOP)),)
+	@BUILD=$(abspath $(BUILD)) syn/arith/block_array.sh
+else
 	@rm -rf $(SYNTH_DIR); mkdir -p $(SYNTH_DIR)
 	@files="$$($(PYTHON) dv/run_tests.py --list-files rtl/common.f $(SYNTH_LIST)) $(abspath $(SYNTH_FOLDER))"; \
 	$(MAKE) -C $(FLOW_HOME) WORK_HOME=$(SYNTH_DIR) DESIGN_CONFIG=$(abspath syn/config.mk) \
@@ -104,7 +119,8 @@ synth:
 	  IRZ_ROOT=$(CURDIR) IRZ_TOP=$(TOP) IRZ_VERILOG_FILES="$$files" CORNERS=WC \
 	  RUN_SCRIPT=$(abspath syn/report_slack.tcl) run > $(SYNTH_DIR)/slack.log 2>&1; \
 	grep -A1 "setup slack" $(SYNTH_DIR)/slack.log; grep -E "^tns" $(SYNTH_DIR)/slack.log; \
-	grep -E "Chip area|Number of cells" $(SYNTH_DIR)/reports/asap7/$(TOP)/base/synth_stat.txt | head -2
+	grep -E "^ +[0-9]+ +[0-9.E+]+ +cells$$|Chip area" $(SYNTH_DIR)/reports/asap7/$(TOP)/base/synth_stat.txt | tail -2
+endif
 
 clean:
 	rm -rf $(BUILD)

@@ -25,6 +25,10 @@ through ``.ci/run``.
    * - ``test-unit UNIT=<name>``
      - the tests of one unit testbench (``top`` for the top level)
      - as ``test``
+   * - ``perf``
+     - the performance cases of ``dv/tests/perf_tests.txt``, run outside CI, each figure beside its
+       requirement
+     - ``build/top/``
    * - ``mutants``
      - each mutant of the table is applied to a copy and must be caught by its test
      - ``build/mutants/<id>/``
@@ -35,7 +39,7 @@ through ``.ci/run``.
      - synthesis of one module through the reference flow, with its worst setup slack
      - ``build/synth-<module>/``
 
-Every target except ``synth`` prints one line per build, test or row and ends with the line
+Every target except ``synth`` prints one line per build, test, figure or row and ends with the line
 ``N passed, N failed``. It exits with a non-zero status when anything failed. A check that cannot
 run (a missing file, a build error, a time-out) counts as failed.
 
@@ -60,7 +64,12 @@ Elaboration
 Yosys reads each build with ``read_slang -D SYNTHESIS --ignore-assertions --unroll-limit=65536``
 (the reset loops of the gather directory exceed the default unroll tally), so assertions and
 simulation-only code are left out, and then runs ``hierarchy -check``, ``proc``, ``flatten`` and
-``opt_clean``. The build fails on any of the following:
+``opt_clean``. Before ``check``, every ``$mux``, ``$bwmux`` and ``$demux`` cell of 256 bits or more
+and every bitwise cell (``$and``, ``$or``, ``$xor``, ``$xnor``, ``$not``) with a result of 256 bits
+or more is split into single-bit gates by ``simplemap``. The time of ``check`` grows with the square
+of a cell's width, and the flop arrays of the design give cells of up to 32,768 bits. Splitting
+keeps every driver, load and path, so the check finds the same faults. The build fails on any of the
+following:
 
 * a latch cell (``$dlatch``, ``$adlatch``, ``$dlatchsr``, ``$sr``) left by ``proc``,
 * a warning of ``check -assert``, which covers combinational loops, multiple drivers and undriven
@@ -106,11 +115,31 @@ A test line is a name followed by plusargs. The simulation runs in the repositor
 ``+seed=N`` (1 when absent). A test passes when the simulation exits with status 0 and the last
 non-empty line of its output contains ``PASS``. Verilator's own closing lines, which begin with
 ``- ``, are not counted. A test fails on any other exit, on a build error or a crash, and after
-``TEST_TIMEOUT`` seconds (2400 by default). Logs are kept in ``logs/`` under the build folder.
+``TEST_TIMEOUT`` seconds (2400 by default). A build fails after ``BUILD_TIMEOUT`` seconds (1800 by
+default). A time-out stops the whole process group of the build or test. Logs are kept in ``logs/``
+under the build folder.
 
 Tests named in ``dv/tests/known_failing.txt`` (one line each, the name then the reason) are still
 run. When they fail they are listed as ``KNOWN-FAIL`` with their reason, counted apart from the
 summary line, and do not fail the target.
+
+Performance cases
+~~~~~~~~~~~~~~~~~
+
+``dv/tests/perf_tests.txt`` lists the long performance cases of the top-level testbench, in the
+format of ``dv/tests/top_tests.txt``. ``make perf`` runs them and leaves them out of ``make test``.
+A case listed there is still found when ``dv/run_tests.py`` is given its name with ``--test``, so a
+mutant can use it as its catching test. Each case prints one line per measured figure:
+
+.. code-block:: text
+
+   PERF <name> cycles=<n> <counter>=<n> ... ratio=<fraction> [target=<percent>]
+
+``make perf`` reports every such line as ``MET`` or ``MISS`` with the ratio in percent beside its
+requirement. The requirement is the line's ``target`` field when it has one, and otherwise the
+last field of the ``perf_end <name>`` action of the case script. The target fails when a case
+fails, when a figure misses its requirement or when a case prints no ``PERF`` line.
+``dv/tests/known_failing.txt`` does not apply to this target.
 
 The common cells have two testbenches. ``common`` runs both flop FIFOs (depth 1 and 5), both RAM
 FIFOs (depth 16 and 6), the skid buffer, the reset synchronizer, both arbiters and the RAM wrappers
@@ -153,7 +182,10 @@ that separates control from data lines are given in the script's usage text. Row
 to a copy of the repository in ``build/mutants/<id>/`` and its test is built and run there. The row
 passes when the test fails, or when the mutant survives and the row has a waiver. A survivor without
 a waiver, a build error, a crash, a time-out and a line that no longer holds the old text all fail
-the row.
+the row. ``TEST_JOBS`` rows run at once (2 by default). The rows whose last run took longest start
+first, by the times kept in ``build/mutants/durations.json``, and without them the rows whose
+testbench took longest to build in the last ``make test`` (``build-seconds.txt`` in its build
+folder), so one slow build does not finish alone at the end.
 
 Model checking
 --------------
@@ -168,7 +200,14 @@ Synthesis
 ``make synth TOP=<module>`` runs the synthesis step of the OpenROAD flow for one module of a shipped
 build, with ``syn/config.mk`` and the constraints of ``syn/constraint.sdc``. ``PARAMS="Name value"``
 overrides top-level parameters. The flow reads the RTL with slang and ``SYNTH_ARGS = -noabc``, and
-defines ``IRZ_MACROS``, so the RAM wrappers map to macros.
+defines ``IRZ_MACROS``, so the RAM wrappers map to macros. The run is a timing estimate taken before
+placement, without wire parasitics or clock tree, so that long paths are found while the RTL can
+still change.
+
+Modules above the platform's keep size (1,000 NAND2 equivalents) are mapped one at a time
+(``SYNTH_HIERARCHICAL = 1``) with the area script of ABC (``ABC_AREA = 1``). Mapping the read engine
+flat with the speed script had not finished after 20 minutes. The area script can report lower slack
+than the speed script would.
 
 .. list-table::
    :header-rows: 1
@@ -178,15 +217,19 @@ defines ``IRZ_MACROS``, so the RAM wrappers map to macros.
    * - clock ``clk_i``
      - 2,780 ps (360 MHz)
    * - input and output delay, maximum
-     - 560 ps on every port except the clock
+     - 560 ps on every data port
    * - input and output delay, minimum
-     - 20 ps on every port except the clock
+     - 20 ps on every data port
+   * - ``rst_ni``
+     - no input delay
    * - corners
      - WC (slow, setup) and BC (fast)
 
-After synthesis, ``syn/report_slack.tcl`` loads the netlist with the WC libraries only and reports
-the worst setup slack and total negative slack. Paths from ``rst_ni`` are left out of this report
-only, because the reset net is not buffered before placement.
+The reset net is not buffered before placement, so ``rst_ni`` is left out of the input delays and
+only data pins are timed. Its recovery and removal checks belong to the layout run. After synthesis,
+``syn/report_slack.tcl`` loads the netlist with the WC libraries only and reports the worst setup
+slack and total negative slack. The target then prints the cell count and area from the synthesis
+statistics, macros included.
 
 RAM macros
 ~~~~~~~~~~
@@ -232,6 +275,112 @@ refuses flop memories over 4,096 bits, so such a shape fails ``make synth``.
      - 32
      - 46
 
+Block array
+~~~~~~~~~~~
+
+A block unit flattened into one netlist holds about 1.35 million cells, most of them in its 144
+lanes, and does not finish technology mapping in reasonable time. ``make synth TOP=irz_block_array``
+(or ``TOP=irz_block_unit``) therefore runs ``syn/arith/block_array.sh``, which synthesizes every
+module of the array once, from the bottom up, with ``syn/arith/config.mk``.
+
+1. Each lane (``irz_fma_fp32``, ``irz_fma_fp64``, ``irz_mac_int8``) is synthesized alone and timed
+   with ``syn/arith/constraint.sdc``.
+2. OpenSTA ``write_timing_model`` turns each lane netlist into a Liberty cell holding the lane's
+   setup, hold and clock-to-output times at the slow corner, extracted with only the clock defined.
+3. The block unit is synthesized with the lanes as black boxes (``SYNTH_BLACKBOXES``) and timed with
+   ``syn/constraint.sdc`` and the lane models. Operand selection, the cascade from each lane's result
+   to the addend of the next k-stage, and the result multiplexers are therefore timed from flop to
+   flop through the lane pins, while the paths inside a lane are timed in step 1.
+4. The block unit netlist is turned into a model in the same way, and the array is synthesized with
+   the block unit as a black box and timed with that model.
+
+Each level reports its own cells and area, without the black boxes. Yosys keeps parameter lists on
+black-box instances, which OpenSTA does not read, so ``syn/arith/sta.sh`` strips them from a copy of
+the netlist before timing. ``REUSE=1`` keeps the netlists already built and only times the levels
+again. Outputs are under ``build/arith-synth/<module>/``.
+
+Results
+~~~~~~~
+
+The table gives the worst setup slack at the WC corner, the cell count and the area of each run,
+macros included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Command
+     - Cells
+     - Area (um2)
+     - Worst setup slack (ps)
+   * - irz_cmd_proc
+     - ``make synth TOP=irz_cmd_proc``
+     - 86,233
+     - 16,135
+     - +1,384.0
+   * - irz_wr_engine
+     - ``make synth TOP=irz_wr_engine``
+     - 54,097
+     - 9,767
+     - +956.3
+   * - irz_accum
+     - ``make synth TOP=irz_accum``
+     - 163,805
+     - 90,638
+     - +757.4
+   * - irz_rd_engine
+     - ``make synth TOP=irz_rd_engine``
+     - 730,914
+     - 122,759
+     - not measured
+   * - irz_out_asm
+     - ``make synth TOP=irz_out_asm``
+     - 44,419
+     - 6,705
+     - +1,383.7
+   * - irz_gemm_feed
+     - ``make synth TOP=irz_gemm_feed``
+     - 109,655
+     - 38,091
+     - +1,222.2
+   * - irz_fma_fp32
+     - ``make synth TOP=irz_block_array``
+     - 10,096
+     - 1,185
+     - +1,382.6
+   * - irz_fma_fp64
+     - ``make synth TOP=irz_block_array``
+     - 34,889
+     - 4,224
+     - +1,230.0
+   * - irz_mac_int8
+     - ``make synth TOP=irz_block_array``
+     - 1,205
+     - 161
+     - +1,911.0
+   * - irz_block_unit, without its 144 lanes
+     - ``make synth TOP=irz_block_array``
+     - 69,857
+     - 10,777
+     - +407.5
+
+The write engine and the accumulator were mapped flat with the speed script, before the settings
+above were adopted, and the lanes and the block unit are mapped that way by ``syn/arith/config.mk``.
+The output assembler and the A feed were run with ``SYNTH_MEMORY_MAX_BITS=8192``, because a
+four-entry register array in each (4 x 1,089 bits in the value FIFO, 4 x 1,068 bits of held jobs in
+the dispatcher) is over the flow's 4,096-bit limit for inferred memories. The
+read engine's netlist was built, but its slack report was not completed. In the block unit the
+worst path runs from the ``prod_i`` input through the FP64 operand selection to a lane's ``b_i``.
+Between lanes the worst cascade path has +1,194.8 ps (FP32) and +1,262.5 ps (FP64), and the worst
+path to ``res_o`` has +1,834.8 ps. A whole block unit holds about 1,351,000 cells and 164,500 um2.
+
+The units above, with four block units, sum to about 6,595,000 cells and 942,000 um2. The metadata
+fetcher, the SpMV path, the B cache and the array level of the block array are not in that sum. The
+metadata fetcher stops at the memory check, because seven RAMs of the SpGEMM row scan have shapes
+that no regfile macro tiles (for example 512 x 126 and 1,024 x 31 bits). The B cache stops at the
+same check, because its tag and key arrays (1,024 x 26 and 1,024 x 16 bits) are built from flops.
+The SpMV path and the array level were not synthesized.
+
 Continuous integration
 ----------------------
 
@@ -240,4 +389,6 @@ virtual environment in ``build/venv`` with NumPy, SciPy, softfloatpy and ml-dtyp
 on the path. It sets ``TMPDIR=/tmp``, and a temporary ``HOME`` when the given one is empty or not
 writable. It then runs ``lint``, ``elab``, ``test`` and ``mutants`` one after the other, so every
 target reports even after a failure, and ends with the sum of their summary lines. A target that
-ends without a summary line counts as one failure.
+ends without a summary line counts as one failure. ``elab`` runs alone, because its peak memory
+(about 9 GB for the SPMV build, more as units are added) and the parallel test builds together
+could exceed the machine. ``make perf`` is not part of CI.

@@ -8,6 +8,16 @@ export SDC_FILE = $(IRZ_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export VERILOG_DEFINES = -DIRZ_MACROS
+# the reset loops of the b cache tags exceed read_slang's default unroll tally, as in make elab
+export SYNTH_SLANG_ARGS = --unroll-limit=65536
+
+# modules above the platform's keep size are mapped one by one, because abc on a whole read engine
+# or accumulator runs for more than half an hour
+export SYNTH_HIERARCHICAL = 1
+
+# the light abc script is used for the same reason, and as it maps for area, slack can come out
+# lower than with the speed script
+export ABC_AREA = 1
 
 # macros used by the ram wrappers
 IRZ_MACRO_NAMES = fakeram7_256x256 fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 \

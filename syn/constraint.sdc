@@ -1,5 +1,6 @@
 set clk_name core_clock
 set clk_port_name clk_i
+set rst_port_name rst_ni
 set clk_period 2780
 
 # port budgets in ps
@@ -11,7 +12,9 @@ set output_delay_min 20
 set clk_port [get_ports $clk_port_name]
 create_clock -name $clk_name -period $clk_period $clk_port
 
-set data_inputs [delete_from_list [all_inputs] $clk_port]
+# rst_ni is left unconstrained because its net is not buffered before placement, and a delay on
+# it would only report the fanout of one unbuffered pin
+set data_inputs [delete_from_list [all_inputs] [get_ports [list $clk_port_name $rst_port_name]]]
 set_input_delay -max $input_delay_max -clock $clk_name $data_inputs
 set_input_delay -min $input_delay_min -clock $clk_name $data_inputs
 set_output_delay -max $output_delay_max -clock $clk_name [all_outputs]

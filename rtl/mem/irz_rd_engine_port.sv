@@ -33,7 +33,8 @@ module irz_rd_engine_port #(
 );
 
   localparam int unsigned UsedW = $clog2(NumIds + 1);
-  localparam int unsigned LineW = irz_pkg::AxiAddrW - $clog2(irz_pkg::BeatBytes);
+  localparam int unsigned AddrW = irz_pkg::AxiAddrW;
+  localparam int unsigned LineW = AddrW - $clog2(irz_pkg::BeatBytes);
   localparam logic [3:0] ArCache = 4'b0011;
 
   if (NumIds > 2 ** irz_pkg::AxiIdW) begin : gen_ids_check
@@ -91,7 +92,7 @@ module irz_rd_engine_port #(
   logic                              err_now;
   logic                              err_pending_q;
   logic                              err_unknown_q;
-  logic             [     LineW-1:0] err_line;
+  logic             [     AddrW-1:0] err_addr;
 
   // returns
   logic             [  NumBanks-1:0] bank_req_any;
@@ -257,21 +258,22 @@ module irz_rd_engine_port #(
     end
   end
 
+  // stored as a full address with a zero offset so the ram tiles onto 64-bit regfiles
   irz_ram_1r1w #(
-      .Width(LineW),
+      .Width(AddrW),
       .Depth(NumIds)
   ) u_addr_ram (
       .clk_i  (clk_i),
       .we_i   (issue),
       .waddr_i(cand_q),
-      .wdata_i(ar_in.addr[irz_pkg::AxiAddrW-1:irz_pkg::AxiAddrW-LineW]),
+      .wdata_i({ar_in.addr[AddrW-1-:LineW], {(AddrW - LineW) {1'b0}}}),
       .re_i   (err_now),
       .raddr_i(r_id),
-      .rdata_o(err_line)
+      .rdata_o(err_addr)
   );
 
   assign err_valid_o = err_pending_q;
-  assign err_addr_o  = (err_unknown_q) ? '0 : {err_line, {(irz_pkg::AxiAddrW - LineW) {1'b0}}};
+  assign err_addr_o  = (err_unknown_q) ? '0 : err_addr;
 
   // reorder banks, one per beat position
   for (genvar b = 0; b < NumBanks; b++) begin : gen_bank
