@@ -371,9 +371,11 @@ of two less a tiny product, and skipped operations with signaling NaN addends.
 Timing
 ------
 
-Each lane and one block unit are synthesized alone with the stock flow on ASAP7 at the slow corner
-with a 2,780 ps clock (syn/arith/config.mk, syn/arith/constraint.sdc). The netlist is then timed with
-OpenSTA by syn/arith/sta.sh, without placement or wire parasitics.
+Each lane is synthesized alone with the stock flow on ASAP7 at the slow corner with a 2,780 ps clock
+and turned into a Liberty timing model. The block unit is then synthesized with its lanes as black
+boxes timed through those models, so the operand selection, the cascade wiring between the lanes
+and the result paths are timed (``make synth TOP=irz_block_array``, method in doc/flow.rst). The
+netlists are timed with OpenSTA without placement or wire parasitics.
 
 .. list-table::
    :header-rows: 1
@@ -382,14 +384,18 @@ OpenSTA by syn/arith/sta.sh, without placement or wire parasitics.
      - Area (um2)
      - Worst setup slack (ps)
    * - irz_fma_fp32
-     - 1,192
-     - 1,365
+     - 1,185
+     - +1,382.6
    * - irz_fma_fp64
-     - 4,295
-     - 1,250
-   * - irz_block_unit
-     - not measured
-     - not measured
+     - 4,224
+     - +1,230.0
+   * - irz_mac_int8
+     - 161
+     - +1,911.0
+   * - irz_block_unit, lanes as models
+     - 164,492 with its lanes
+     - +407.5
 
-The flattened block unit (64 FP32 lanes, 64 INT8 lanes and 16 FP64 lanes) was still in ABC mapping
-after more than an hour, so its slack is not yet known.
+The worst path of the block unit runs from the ``prod_i`` input through the FP64 operand select to a
+lane's ``b_i``. The lane-to-lane cascade has +1,194.8 ps (FP32) and +1,262.5 ps (FP64) of slack, the
+result paths +1,834.8 ps and the paths between the unit's own flops +887.0 ps.

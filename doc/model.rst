@@ -203,28 +203,16 @@ Cases not in this build
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 ``gen_cases.py --future`` writes the cases listed in ``dv/tests/future_cases.txt``, run against a
-build with every opcode:
+build with every opcode. The SPGEMM and SYMBOLIC cases that were written this way now run in
+``make test`` and are described in doc/verification.rst.
 
 .. list-table::
    :header-rows: 1
 
    * - Cases
      - Purpose
-   * - ``spgemm_<type>_37x29x41``, ``spgemm_banded_*``
-     - random and banded (``scipy.sparse.diags``) products
-   * - ``spgemm_window_c5_132_fp32``, ``spgemm_window_c7_2054_fp32``, ``spgemm_window_c3_2050_fp32``
-     - C rows whose columns run 5 to 132 over a 16-row window, and 7 to 2054 and 3 to 2050 in one row
-   * - ``spgemm_long_row_fp32_2000``, ``spgemm_long_row_fp64_1000``
-     - an A row of 2,000 FP32 and of 1,000 FP64 blocks
-   * - ``spgemm_extent_<type>_h<H>``
-     - C rows of H - 1, H and 3H + 5 blocks of extent (H = 2048, or 1024 for FP64), counted from
-       the first column rounded down to 8
-   * - ``spgemm_cancel_<type>``, ``spgemm_overflow_<type>``
-     - C blocks that cancel exactly and are dropped, and cap at half the count
-   * - ``spgemm_b_<fault>_<referenced|unreferenced>``, ``symbolic_b_colidx_*``
-     - malformed B rows that A references (error) and does not reference (OK)
-   * - ``symbolic_*``, ``convert_*``, ``dot_*``, ``axpy_*``
-     - structure counts, both conversion directions with stored zeros, -0, NaN and OVERFLOW, and
-       vectors of 1, 5, 64 and 1,000 elements with x and y on one array for DOT
+   * - ``convert_*``, ``dot_*``, ``axpy_*``
+     - both conversion directions with stored zeros, -0, NaN and OVERFLOW, and vectors of 1, 5, 64
+       and 1,000 elements with x and y on one array for DOT
    * - ``spmm_<type>_9x13_n130_ldc<ldc>``
      - 130 columns with ldc equal to n and above it, and beta zero over NaN
