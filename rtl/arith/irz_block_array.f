@@ -1,5 +1,4 @@
 rtl/arith/irz_arith_delay.sv
-rtl/arith/irz_lzc.sv
 rtl/arith/irz_fma_core.sv
 rtl/arith/irz_fma_fp32.sv
 rtl/arith/irz_fma_fp64.sv

@@ -22,6 +22,9 @@ module irz_fma_core #(
   // kept as a module in simulation, because 80 inlined copies per block unit make the model too large
   // verilator no_inline_module
 
+  // each stage computes its next value inside its enabled register block, so a simulator skips
+  // the datapath of an idle lane
+
   // significand and window geometry
   localparam int unsigned SigW = FracW + 1;
   localparam int unsigned ProdW = 2 * SigW;
@@ -35,7 +38,9 @@ module irz_fma_core #(
   localparam int unsigned SumW = WinW + 1;
   localparam int unsigned ShiftW = $clog2(WinW + 1);
   localparam int unsigned LzcW = $clog2(SumW + 1);
+  localparam int unsigned LzcLeaves = 2 ** LzcW;
   localparam int unsigned ExpIntW = ExpW + 3;
+  localparam int unsigned Stages = MulStages + AddStages;
 
   // exponent constants, window bit i weighs 2^(win_exp - Bias - 2 FracW - Guard + i)
   localparam int Bias = 2 ** (ExpW - 1) - 1;
@@ -132,187 +137,143 @@ module irz_fma_core #(
     logic overflow;
   } out_t;
 
-  // unpack a and b
-  logic [ExpW-1:0] a_exp, b_exp;
-  logic [FracW-1:0] a_frac, b_frac;
-  logic [PadW-1:0] a_sig, b_sig;
-  logic a_nan, b_nan, a_snan, b_snan, a_inf, b_inf, a_zero, b_zero;
-  exp_t a_eff_exp, b_eff_exp;
-  mul_part_t part_d, part_q;
-  logic part_valid;
+  typedef struct packed {
+    logic [PadW-1:0] sig;
+    exp_t eff_exp;
+    logic nan;
+    logic snan;
+    logic infinite;
+    logic zero;
+  } operand_t;
 
-  assign a_exp = a_i[Width-2-:ExpW];
-  assign b_exp = b_i[Width-2-:ExpW];
-  assign a_frac = a_i[FracW-1:0];
-  assign b_frac = b_i[FracW-1:0];
-  assign a_sig = PadW'({|a_exp, a_frac});
-  assign b_sig = PadW'({|b_exp, b_frac});
-  assign a_nan = (&a_exp) & (|a_frac);
-  assign b_nan = (&b_exp) & (|b_frac);
-  assign a_snan = a_nan & ~a_frac[FracW-1];
-  assign b_snan = b_nan & ~b_frac[FracW-1];
-  assign a_inf = (&a_exp) & ~(|a_frac);
-  assign b_inf = (&b_exp) & ~(|b_frac);
-  assign a_zero = ~(|a_i[Width-2:0]);
-  assign b_zero = ~(|b_i[Width-2:0]);
-  assign a_eff_exp = (a_exp == '0) ? exp_t'(1) : exp_t'({1'b0, a_exp});
-  assign b_eff_exp = (b_exp == '0) ? exp_t'(1) : exp_t'({1'b0, b_exp});
+  // operand fields
+  function automatic operand_t operand_of(logic [Width-2:0] magnitude);
+    operand_t operand;
+    logic [ExpW-1:0] exp_bits;
+    logic [FracW-1:0] frac;
+    exp_bits = magnitude[Width-2-:ExpW];
+    frac = magnitude[FracW-1:0];
+    operand.sig = PadW'({|exp_bits, frac});
+    operand.nan = (&exp_bits) & (|frac);
+    operand.snan = operand.nan & ~frac[FracW-1];
+    operand.infinite = (&exp_bits) & ~(|frac);
+    operand.zero = ~(|magnitude);
+    operand.eff_exp = (exp_bits == '0) ? exp_t'(1) : exp_t'({1'b0, exp_bits});
+    return operand;
+  endfunction
 
   // partial products
-  for (genvar i = 0; i < Chunks; i++) begin : g_part_row
-    for (genvar j = 0; j < Chunks; j++) begin : g_part_col
-      assign part_d.part[i*Chunks+j] =
-          PartW'(a_sig[i*ChunkW+:ChunkW]) * PartW'(b_sig[j*ChunkW+:ChunkW]);
-    end
-  end
-
-  assign part_d.exp = a_eff_exp + b_eff_exp - exp_t'(Bias);
-  assign part_d.cls.sign = a_i[Width-1] ^ b_i[Width-1];
-  assign part_d.cls.nan = a_nan | b_nan;
-  assign part_d.cls.snan = a_snan | b_snan;
-  assign part_d.cls.infinite = (a_inf | b_inf) & ~(a_nan | b_nan);
-  assign part_d.cls.inf_zero = (a_inf & b_zero) | (a_zero & b_inf);
-  assign part_d.cls.zero = a_zero | b_zero;
-  assign part_d.skip = skip_i;
-
-  irz_arith_delay #(
-      .T(mul_part_t),
-      .Depth(1)
-  ) u_part_reg (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(in_valid_i),
-      .data_i (part_d),
-      .valid_o(part_valid),
-      .data_o (part_q)
-  );
-
-  // sum partial products
-  logic [ProdW-1:0] prod_sig;
-  exp_t prod_exp;
-  prod_class_t prod_cls;
-  logic prod_skip;
-  logic prod_valid_d;
-
-  if (MulStages == 3) begin : g_mul_rows
-    mul_row_t row_d, row_q;
-
-    always_comb begin
-      for (int unsigned i = 0; i < Chunks; i++) begin
-        row_d.row[i] = '0;
-        for (int unsigned j = 0; j < Chunks; j++) begin
-          row_d.row[i] = row_d.row[i] + (RowW'(part_q.part[i*Chunks+j]) << (j * ChunkW));
-        end
+  function automatic mul_part_t part_of(logic [Width-1:0] a, logic [Width-1:0] b, logic skip);
+    mul_part_t part;
+    operand_t  a_op;
+    operand_t  b_op;
+    a_op = operand_of(a[Width-2:0]);
+    b_op = operand_of(b[Width-2:0]);
+    for (int unsigned i = 0; i < Chunks; i++) begin
+      for (int unsigned j = 0; j < Chunks; j++) begin
+        part.part[i*Chunks+j] =
+            PartW'(a_op.sig[i*ChunkW+:ChunkW]) * PartW'(b_op.sig[j*ChunkW+:ChunkW]);
       end
     end
+    part.exp = a_op.eff_exp + b_op.eff_exp - exp_t'(Bias);
+    part.cls.sign = a[Width-1] ^ b[Width-1];
+    part.cls.nan = a_op.nan | b_op.nan;
+    part.cls.snan = a_op.snan | b_op.snan;
+    part.cls.infinite = (a_op.infinite | b_op.infinite) & ~(a_op.nan | b_op.nan);
+    part.cls.inf_zero = (a_op.infinite & b_op.zero) | (a_op.zero & b_op.infinite);
+    part.cls.zero = a_op.zero | b_op.zero;
+    part.skip = skip;
+    return part;
+  endfunction
 
-    assign row_d.exp  = part_q.exp;
-    assign row_d.cls  = part_q.cls;
-    assign row_d.skip = part_q.skip;
-
-    irz_arith_delay #(
-        .T(mul_row_t),
-        .Depth(1)
-    ) u_row_reg (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .valid_i(part_valid),
-        .data_i (row_d),
-        .valid_o(prod_valid_d),
-        .data_o (row_q)
-    );
-
-    always_comb begin
-      prod_sig = '0;
-      for (int unsigned i = 0; i < Chunks; i++) begin
-        prod_sig = prod_sig + ProdW'((2 * PadW)'(row_q.row[i]) << (i * ChunkW));
+  // row sums of the three-stage multiplier
+  function automatic mul_row_t rows_of(mul_part_t part);
+    mul_row_t rows;
+    for (int unsigned i = 0; i < Chunks; i++) begin
+      rows.row[i] = '0;
+      for (int unsigned j = 0; j < Chunks; j++) begin
+        rows.row[i] = rows.row[i] + (RowW'(part.part[i*Chunks+j]) << (j * ChunkW));
       end
     end
-
-    assign prod_exp  = row_q.exp;
-    assign prod_cls  = row_q.cls;
-    assign prod_skip = row_q.skip;
-  end else begin : g_mul_flat
-    always_comb begin
-      prod_sig = '0;
-      for (int unsigned i = 0; i < Chunks; i++) begin
-        for (int unsigned j = 0; j < Chunks; j++) begin
-          prod_sig = prod_sig + ProdW'((2 * PadW)'(part_q.part[i*Chunks+j]) << ((i + j) * ChunkW));
-        end
-      end
-    end
-
-    assign prod_valid_d = part_valid;
-    assign prod_exp = part_q.exp;
-    assign prod_cls = part_q.cls;
-    assign prod_skip = part_q.skip;
-  end
+    rows.exp  = part.exp;
+    rows.cls  = part.cls;
+    rows.skip = part.skip;
+    return rows;
+  endfunction
 
   // a tiny product is shifted right so the window never needs a right shift after the add
-  prod_t prod_d, prod_q;
-  logic prod_valid;
-  exp_t prod_deficit;
-
-  assign prod_deficit = exp_t'(WinExpMin) - prod_exp;
-  assign prod_d.sig   = prod_sig;
-  assign prod_d.cls   = prod_cls;
-  assign prod_d.skip  = prod_skip;
-
-  always_comb begin
-    prod_d.win_exp = prod_exp;
-    prod_d.shift   = '0;
-    if (prod_cls.zero) begin
-      prod_d.win_exp = exp_t'(WinExpMin);
-    end else if (prod_deficit > 0) begin
-      prod_d.win_exp = exp_t'(WinExpMin);
-      prod_d.shift   = (prod_deficit > exp_t'(WinW)) ? ShiftW'(WinW) : ShiftW'(prod_deficit);
+  function automatic prod_t prod_of(logic [ProdW-1:0] sig, exp_t exp, prod_class_t cls, logic skip);
+    prod_t prod;
+    exp_t  deficit;
+    deficit = exp_t'(WinExpMin) - exp;
+    prod.sig = sig;
+    prod.cls = cls;
+    prod.skip = skip;
+    prod.win_exp = exp;
+    prod.shift = '0;
+    if (cls.zero) begin
+      prod.win_exp = exp_t'(WinExpMin);
+    end else if (deficit > 0) begin
+      prod.win_exp = exp_t'(WinExpMin);
+      prod.shift   = (deficit > exp_t'(WinW)) ? ShiftW'(WinW) : ShiftW'(deficit);
     end
-  end
+    return prod;
+  endfunction
 
-  irz_arith_delay #(
-      .T(prod_t),
-      .Depth(1)
-  ) u_prod_reg (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(prod_valid_d),
-      .data_i (prod_d),
-      .valid_o(prod_valid),
-      .data_o (prod_q)
-  );
+  function automatic prod_t prod_of_parts(mul_part_t part);
+    logic [ProdW-1:0] sig;
+    sig = '0;
+    for (int unsigned i = 0; i < Chunks; i++) begin
+      for (int unsigned j = 0; j < Chunks; j++) begin
+        sig = sig + ProdW'((2 * PadW)'(part.part[i*Chunks+j]) << ((i + j) * ChunkW));
+      end
+    end
+    return prod_of(sig, part.exp, part.cls, part.skip);
+  endfunction
 
-  // unpack c
-  logic [ ExpW-1:0] c_exp;
-  logic [FracW-1:0] c_frac;
-  logic [ SigW-1:0] c_sig;
-  logic c_sign, c_nan, c_snan, c_inf;
-  exp_t c_eff_exp;
+  function automatic prod_t prod_of_rows(mul_row_t rows);
+    logic [ProdW-1:0] sig;
+    sig = '0;
+    for (int unsigned i = 0; i < Chunks; i++) begin
+      sig = sig + ProdW'((2 * PadW)'(rows.row[i]) << (i * ChunkW));
+    end
+    return prod_of(sig, rows.exp, rows.cls, rows.skip);
+  endfunction
 
-  assign c_sign = c_i[Width-1];
-  assign c_exp = c_i[Width-2-:ExpW];
-  assign c_frac = c_i[FracW-1:0];
-  assign c_sig = {|c_exp, c_frac};
-  assign c_nan = (&c_exp) & (|c_frac);
-  assign c_snan = c_nan & ~c_frac[FracW-1];
-  assign c_inf = (&c_exp) & ~(|c_frac);
-  assign c_eff_exp = (c_exp == '0) ? exp_t'(1) : exp_t'({1'b0, c_exp});
+  // align addend and product, window bit 0 stands for everything at or below it
+  function automatic align_t align_of(prod_t prod, logic [Width-1:0] c);
+    align_t align;
+    logic c_sign;
+    logic [ExpW-1:0] c_exp;
+    logic [FracW-1:0] c_frac;
+    logic [SigW-1:0] c_sig;
+    logic c_nan;
+    logic c_snan;
+    logic c_inf;
+    exp_t c_eff_exp;
+    exp_t addend_far_exp;
+    exp_t addend_dist;
+    logic addend_dom;
+    logic [ShiftW-1:0] addend_shift;
+    logic [2*WinW-1:0] addend_wide;
+    logic [2*WinW-1:0] prod_wide;
+    logic [WinW-1:0] prod_place;
+    logic eff_sub;
+    logic inf_diff;
 
-  // align addend and product
-  align_t align_d, align_q;
-  logic align_valid;
-  exp_t addend_far_exp, addend_dist;
-  logic addend_dom;
-  logic [ShiftW-1:0] addend_shift;
-  logic [2*WinW-1:0] addend_wide, prod_wide;
-  logic [WinW-1:0] prod_place;
-  logic eff_sub, inf_diff;
+    c_sign = c[Width-1];
+    c_exp = c[Width-2-:ExpW];
+    c_frac = c[FracW-1:0];
+    c_sig = {|c_exp, c_frac};
+    c_nan = (&c_exp) & (|c_frac);
+    c_snan = c_nan & ~c_frac[FracW-1];
+    c_inf = (&c_exp) & ~(|c_frac);
+    c_eff_exp = (c_exp == '0) ? exp_t'(1) : exp_t'({1'b0, c_exp});
 
-  assign eff_sub = prod_q.cls.sign ^ c_sign;
-  assign addend_far_exp = c_eff_exp - exp_t'(AddendOffset);
-  assign addend_dist = exp_t'(AddendOffset) + prod_q.win_exp - c_eff_exp;
-  assign addend_dom = addend_far_exp > prod_q.win_exp;
-
-  always_comb begin
+    eff_sub = prod.cls.sign ^ c_sign;
+    addend_far_exp = c_eff_exp - exp_t'(AddendOffset);
+    addend_dist = exp_t'(AddendOffset) + prod.win_exp - c_eff_exp;
+    addend_dom = addend_far_exp > prod.win_exp;
     if (addend_dom) begin
       addend_shift = '0;
     end else if (addend_dist > exp_t'(WinW)) begin
@@ -320,195 +281,227 @@ module irz_fma_core #(
     end else begin
       addend_shift = ShiftW'(addend_dist);
     end
-  end
 
-  assign addend_wide = {c_sig, {(2 * WinW - SigW) {1'b0}}} >> addend_shift;
-  assign prod_place  = {{(WinW - ProdW - Guard) {1'b0}}, prod_q.sig, {Guard{1'b0}}};
-  assign prod_wide   = {prod_place, {WinW{1'b0}}} >> prod_q.shift;
+    addend_wide = {c_sig, {(2 * WinW - SigW) {1'b0}}} >> addend_shift;
+    prod_place = {{(WinW - ProdW - Guard) {1'b0}}, prod.sig, {Guard{1'b0}}};
+    prod_wide = {prod_place, {WinW{1'b0}}} >> prod.shift;
 
-  // window bit 0 stands for everything at or below it
-  always_comb begin
-    align_d.addend = addend_wide[2*WinW-1:WinW];
-    align_d.addend[0] = addend_wide[WinW] | (|addend_wide[WinW-1:0]);
+    align.addend = addend_wide[2*WinW-1:WinW];
+    align.addend[0] = addend_wide[WinW] | (|addend_wide[WinW-1:0]);
     if (addend_dom) begin
-      align_d.prod = {{(WinW - 1) {1'b0}}, ~prod_q.cls.zero};
-      align_d.win_exp = addend_far_exp;
+      align.prod = {{(WinW - 1) {1'b0}}, ~prod.cls.zero};
+      align.win_exp = addend_far_exp;
     end else begin
-      align_d.prod = prod_wide[2*WinW-1:WinW];
-      align_d.prod[0] = prod_wide[WinW] | (|prod_wide[WinW-1:0]);
-      align_d.win_exp = prod_q.win_exp;
+      align.prod = prod_wide[2*WinW-1:WinW];
+      align.prod[0] = prod_wide[WinW] | (|prod_wide[WinW-1:0]);
+      align.win_exp = prod.win_exp;
     end
-  end
+    align.eff_sub = eff_sub;
+    align.prod_sign = prod.cls.sign;
+    align.addend_sign = c_sign;
 
-  assign align_d.eff_sub = eff_sub;
-  assign align_d.prod_sign = prod_q.cls.sign;
-  assign align_d.addend_sign = c_sign;
-
-  // special operands
-  assign inf_diff = prod_q.cls.infinite & c_inf & eff_sub;
-  assign align_d.spec.skip = prod_q.skip;
-  assign align_d.spec.nan = prod_q.cls.nan | c_nan | prod_q.cls.inf_zero | inf_diff;
-  assign align_d.spec.infinite = prod_q.cls.infinite | c_inf;
-  assign align_d.spec.inf_sign = prod_q.cls.infinite ? prod_q.cls.sign : c_sign;
-  assign align_d.spec.invalid = prod_q.cls.snan | c_snan | prod_q.cls.inf_zero | inf_diff;
-  assign align_d.spec.addend = c_i;
-
-  irz_arith_delay #(
-      .T(align_t),
-      .Depth(1)
-  ) u_align_reg (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(prod_valid),
-      .data_i (align_d),
-      .valid_o(align_valid),
-      .data_o (align_q)
-  );
+    // special operands
+    inf_diff = prod.cls.infinite & c_inf & eff_sub;
+    align.spec.skip = prod.skip;
+    align.spec.nan = prod.cls.nan | c_nan | prod.cls.inf_zero | inf_diff;
+    align.spec.infinite = prod.cls.infinite | c_inf;
+    align.spec.inf_sign = prod.cls.infinite ? prod.cls.sign : c_sign;
+    align.spec.invalid = prod.cls.snan | c_snan | prod.cls.inf_zero | inf_diff;
+    align.spec.addend = c;
+    return align;
+  endfunction
 
   // add
-  sum_t sum_d, sum_q;
-  logic sum_valid;
-  logic [SumW:0] sum_prod_first;
-  logic [SumW-1:0] sum_addend_first;
-  exp_t floor_limit;
-
-  assign sum_prod_first = {2'b00, align_q.prod} +
-      ({2'b00, align_q.addend} ^ {(SumW + 1) {align_q.eff_sub}}) + (SumW + 1)'(align_q.eff_sub);
-  assign sum_addend_first = {1'b0, align_q.addend} - {1'b0, align_q.prod};
-
-  always_comb begin
-    if (align_q.eff_sub && sum_prod_first[SumW]) begin
-      sum_d.mag  = sum_addend_first;
-      sum_d.sign = align_q.addend_sign;
+  function automatic sum_t sum_of(align_t align);
+    sum_t sum;
+    logic [SumW:0] prod_first;
+    logic [SumW-1:0] addend_first;
+    exp_t floor_limit;
+    prod_first = {2'b00, align.prod} +
+        ({2'b00, align.addend} ^ {(SumW + 1) {align.eff_sub}}) + (SumW + 1)'(align.eff_sub);
+    addend_first = {1'b0, align.addend} - {1'b0, align.prod};
+    if (align.eff_sub && prod_first[SumW]) begin
+      sum.mag  = addend_first;
+      sum.sign = align.addend_sign;
     end else begin
-      sum_d.mag  = sum_prod_first[SumW-1:0];
-      sum_d.sign = align_q.prod_sign;
+      sum.mag  = prod_first[SumW-1:0];
+      sum.sign = align.prod_sign;
     end
-  end
 
-  // the floor bit stops normalization at the subnormal exponent
-  assign floor_limit = align_q.win_exp + exp_t'(NormOffset);
-  assign sum_d.floor_bit = (floor_limit < exp_t'(SumW)) ?
-      (SumW'(1) << (SumW - 1 - int'(floor_limit))) : '0;
-  assign sum_d.zero_sign = align_q.eff_sub ? 1'b0 : align_q.prod_sign;
-  assign sum_d.top_exp = floor_limit + exp_t'(1);
-  assign sum_d.spec = align_q.spec;
+    // the floor bit stops normalization at the subnormal exponent
+    floor_limit = align.win_exp + exp_t'(NormOffset);
+    sum.floor_bit = (floor_limit < exp_t'(SumW)) ? (SumW'(1) << (SumW - 1 - int'(floor_limit))) : '0;
+    sum.zero_sign = align.eff_sub ? 1'b0 : align.prod_sign;
+    sum.top_exp = floor_limit + exp_t'(1);
+    sum.spec = align.spec;
+    return sum;
+  endfunction
 
-  irz_arith_delay #(
-      .T(sum_t),
-      .Depth((AddStages == 4) ? 1 : 0)
-  ) u_sum_reg (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(align_valid),
-      .data_i (sum_d),
-      .valid_o(sum_valid),
-      .data_o (sum_q)
-  );
+  // leading zeros by a pairwise tree, a one below the lsb bounds the count at SumW
+  function automatic logic [LzcW-1:0] lead_zeros(logic [SumW-1:0] data);
+    logic [LzcLeaves-1:0] padded;
+    logic [LzcLeaves-1:0] node_valid;
+    logic [LzcLeaves-1:0][LzcW-1:0] node_count;
+    padded = LzcLeaves'({data, 1'b1}) << (LzcLeaves - SumW - 1);
+    for (int unsigned n = 0; n < LzcLeaves; n++) begin
+      node_valid[n] = padded[LzcLeaves-1-n];
+      node_count[n] = '0;
+    end
+    for (int unsigned l = 1; l <= LzcW; l++) begin
+      for (int unsigned n = 0; n < (LzcLeaves >> l); n++) begin
+        node_count[n] = node_valid[2*n] ? node_count[2*n] :
+            (node_count[2*n+1] | LzcW'(2 ** (l - 1)));
+        node_valid[n] = node_valid[2*n] | node_valid[2*n+1];
+      end
+    end
+    return node_count[0];
+  endfunction
 
-  // leading zeros
-  lead_t lead_d, lead_q;
-  logic lead_valid;
-
-  irz_lzc #(
-      .Width(SumW)
-  ) u_lzc (
-      .data_i (sum_q.mag | sum_q.floor_bit),
-      .count_o(lead_d.shift)
-  );
-
-  assign lead_d.mag = sum_q.mag;
-  assign lead_d.zero = ~(|sum_q.mag);
-  assign lead_d.sign = sum_q.sign;
-  assign lead_d.zero_sign = sum_q.zero_sign;
-  assign lead_d.top_exp = sum_q.top_exp;
-  assign lead_d.spec = sum_q.spec;
-
-  irz_arith_delay #(
-      .T(lead_t),
-      .Depth((AddStages == 3) ? 1 : 0)
-  ) u_lead_reg (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(sum_valid),
-      .data_i (lead_d),
-      .valid_o(lead_valid),
-      .data_o (lead_q)
-  );
+  function automatic lead_t lead_of(sum_t sum);
+    lead_t lead;
+    lead.shift = lead_zeros(sum.mag | sum.floor_bit);
+    lead.mag = sum.mag;
+    lead.zero = ~(|sum.mag);
+    lead.sign = sum.sign;
+    lead.zero_sign = sum.zero_sign;
+    lead.top_exp = sum.top_exp;
+    lead.spec = sum.spec;
+    return lead;
+  endfunction
 
   // normalize
-  norm_t norm_d, norm_q;
-  logic norm_valid;
-
-  assign norm_d.norm = lead_q.mag << lead_q.shift;
-  assign norm_d.exp = lead_q.top_exp - exp_t'({1'b0, lead_q.shift});
-  assign norm_d.zero = lead_q.zero;
-  assign norm_d.sign = lead_q.sign;
-  assign norm_d.zero_sign = lead_q.zero_sign;
-  assign norm_d.spec = lead_q.spec;
-
-  irz_arith_delay #(
-      .T(norm_t),
-      .Depth((AddStages == 4) ? 1 : 0)
-  ) u_norm_reg (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(lead_valid),
-      .data_i (norm_d),
-      .valid_o(norm_valid),
-      .data_o (norm_q)
-  );
+  function automatic norm_t norm_of(lead_t lead);
+    norm_t norm;
+    norm.norm = lead.mag << lead.shift;
+    norm.exp = lead.top_exp - exp_t'({1'b0, lead.shift});
+    norm.zero = lead.zero;
+    norm.sign = lead.sign;
+    norm.zero_sign = lead.zero_sign;
+    norm.spec = lead.spec;
+    return norm;
+  endfunction
 
   // round to nearest even
-  out_t out_d, out_q;
-  logic [ExpW-1:0] exp_field;
-  logic [ExpW+FracW-1:0] rounded;
-  logic round_bit, sticky, lsb, round_up, exp_huge, overflow;
+  function automatic out_t out_of(norm_t norm);
+    out_t out;
+    logic [ExpW-1:0] exp_field;
+    logic [ExpW+FracW-1:0] rounded;
+    logic round_bit;
+    logic sticky;
+    logic lsb;
+    logic round_up;
+    logic exp_huge;
+    logic overflow;
+    lsb = norm.norm[SumW-1-FracW];
+    round_bit = norm.norm[SumW-2-FracW];
+    sticky = |norm.norm[SumW-3-FracW:0];
+    round_up = round_bit & (sticky | lsb);
+    exp_field = norm.norm[SumW-1] ? norm.exp[ExpW-1:0] : '0;
+    exp_huge = norm.norm[SumW-1] & (norm.exp >= exp_t'(ExpAllOnes));
+    rounded = {exp_field, norm.norm[SumW-2-:FracW]} + (ExpW + FracW)'(round_up);
+    overflow = exp_huge | (&rounded[ExpW+FracW-1:FracW]);
 
-  assign lsb = norm_q.norm[SumW-1-FracW];
-  assign round_bit = norm_q.norm[SumW-2-FracW];
-  assign sticky = |norm_q.norm[SumW-3-FracW:0];
-  assign round_up = round_bit & (sticky | lsb);
-  assign exp_field = norm_q.norm[SumW-1] ? norm_q.exp[ExpW-1:0] : '0;
-  assign exp_huge = norm_q.norm[SumW-1] & (norm_q.exp >= exp_t'(ExpAllOnes));
-  assign rounded = {exp_field, norm_q.norm[SumW-2-:FracW]} + (ExpW + FracW)'(round_up);
-  assign overflow = exp_huge | (&rounded[ExpW+FracW-1:FracW]);
-
-  always_comb begin
-    out_d.invalid  = 1'b0;
-    out_d.overflow = 1'b0;
-    if (norm_q.spec.skip) begin
-      out_d.result = norm_q.spec.addend;
-    end else if (norm_q.spec.nan) begin
-      out_d.result  = CanonicalNan;
-      out_d.invalid = norm_q.spec.invalid;
-    end else if (norm_q.spec.infinite) begin
-      out_d.result = {norm_q.spec.inf_sign, {ExpW{1'b1}}, {FracW{1'b0}}};
-    end else if (norm_q.zero) begin
-      out_d.result = {norm_q.zero_sign, {(Width - 1) {1'b0}}};
+    out.invalid = 1'b0;
+    out.overflow = 1'b0;
+    if (norm.spec.skip) begin
+      out.result = norm.spec.addend;
+    end else if (norm.spec.nan) begin
+      out.result  = CanonicalNan;
+      out.invalid = norm.spec.invalid;
+    end else if (norm.spec.infinite) begin
+      out.result = {norm.spec.inf_sign, {ExpW{1'b1}}, {FracW{1'b0}}};
+    end else if (norm.zero) begin
+      out.result = {norm.zero_sign, {(Width - 1) {1'b0}}};
     end else if (overflow) begin
-      out_d.result   = {norm_q.sign, {ExpW{1'b1}}, {FracW{1'b0}}};
-      out_d.overflow = 1'b1;
+      out.result   = {norm.sign, {ExpW{1'b1}}, {FracW{1'b0}}};
+      out.overflow = 1'b1;
     end else begin
-      out_d.result = {norm_q.sign, rounded};
+      out.result = {norm.sign, rounded};
+    end
+    return out;
+  endfunction
+
+  // pipeline, data flops load only behind a valid stage
+  logic [Stages-1:0] valid_q;
+  mul_part_t part_q;
+  prod_t prod_q;
+  align_t align_q;
+  out_t out_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[Stages-2:0], in_valid_i};
     end
   end
 
-  irz_arith_delay #(
-      .T(out_t),
-      .Depth(1)
-  ) u_out_reg (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(norm_valid),
-      .data_i (out_d),
-      .valid_o(out_valid_o),
-      .data_o (out_q)
-  );
+  // multiply
+  always_ff @(posedge clk_i) begin
+    if (in_valid_i) begin
+      part_q <= part_of(a_i, b_i, skip_i);
+    end
+  end
 
-  assign result_o   = out_q.result;
-  assign invalid_o  = out_valid_o & out_q.invalid;
-  assign overflow_o = out_valid_o & out_q.overflow;
+  if (MulStages == 3) begin : g_mul_rows
+    mul_row_t row_q;
+
+    always_ff @(posedge clk_i) begin
+      if (valid_q[0]) begin
+        row_q <= rows_of(part_q);
+      end
+      if (valid_q[1]) begin
+        prod_q <= prod_of_rows(row_q);
+      end
+    end
+  end else begin : g_mul_flat
+    always_ff @(posedge clk_i) begin
+      if (valid_q[0]) begin
+        prod_q <= prod_of_parts(part_q);
+      end
+    end
+  end
+
+  // align, the addend joins here
+  always_ff @(posedge clk_i) begin
+    if (valid_q[MulStages-1]) begin
+      align_q <= align_of(prod_q, c_i);
+    end
+  end
+
+  // add, normalize and round
+  if (AddStages == 4) begin : g_add4
+    sum_t  sum_q;
+    norm_t norm_q;
+
+    always_ff @(posedge clk_i) begin
+      if (valid_q[MulStages]) begin
+        sum_q <= sum_of(align_q);
+      end
+      if (valid_q[MulStages+1]) begin
+        norm_q <= norm_of(lead_of(sum_q));
+      end
+      if (valid_q[MulStages+2]) begin
+        out_q <= out_of(norm_q);
+      end
+    end
+  end else begin : g_add3
+    lead_t lead_q;
+
+    always_ff @(posedge clk_i) begin
+      if (valid_q[MulStages]) begin
+        lead_q <= lead_of(sum_of(align_q));
+      end
+      if (valid_q[MulStages+1]) begin
+        out_q <= out_of(norm_of(lead_q));
+      end
+    end
+  end
+
+  assign out_valid_o = valid_q[Stages-1];
+  assign result_o    = out_q.result;
+  assign invalid_o   = out_valid_o & out_q.invalid;
+  assign overflow_o  = out_valid_o & out_q.overflow;
 
 `ifndef SYNTHESIS
   initial begin

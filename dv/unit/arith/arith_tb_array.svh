@@ -100,13 +100,67 @@
     if (arr_invalid || arr_overflow) $fatal(1, "flags not cleared at command start");
   endtask
 
+  localparam int unsigned DrainCycles = 40;
+  localparam int unsigned ResetCycles = 3;
+
+  // Reset in mid-traffic. Nothing may leave the array while reset is asserted, and the next
+  // command starts in the first cycle after it ends.
+  task automatic array_reset();
+    rst_n = 1'b0;
+    arr_kill <= 1'b0;
+    spmv_valid <= '0;
+    grp_valid <= 1'b0;
+    bjob_valid <= '0;
+    acc_req_ready <= '0;
+    repeat (ResetCycles) begin
+      @(negedge clk);
+      checked++;
+      if (spmv_ready != '0 || spmv_res_valid != '0 || acc_req_valid != '0 ||
+          acc_res_valid != '0) begin
+        errors++;
+        $display("OUTPUT in reset: spmv ready %b res %b, acc req %b res %b", spmv_ready,
+                 spmv_res_valid, acc_req_valid, acc_res_valid);
+      end
+    end
+    rst_n = 1'b1;
+  endtask
+
+  task automatic array_start_now(input irz_opcode_e opcode, input irz_dtype_e dtype);
+    arr_cmd.desc.opcode <= opcode;
+    arr_cmd.desc.dtype <= dtype;
+    arr_start <= 1'b1;
+    @(negedge clk);
+    arr_start <= 1'b0;
+  endtask
+
+  // after a kill has drained, the array stays silent and reports idle
+  task automatic array_quiet_after_kill();
+    spmv_valid <= '0;
+    grp_valid <= 1'b0;
+    bjob_valid <= '0;
+    repeat (DrainCycles) begin
+      @(negedge clk);
+      if (spmv_res_valid != '0 || acc_res_valid != '0 || acc_req_valid != '0) begin
+        $fatal(1, "array output after the kill drained");
+      end
+    end
+    checked++;
+    if (!arr_idle) begin
+      errors++;
+      $display("IDLE array not idle %0d cycles after the kill", DrainCycles);
+    end
+  endtask
+
   function automatic logic [AccBlockW-1:0] keep_mask(input irz_dtype_e dtype, input int elems);
     int unsigned width;
     width = ((dtype == TypeFp64) ? 64 : 32) * elems;
     return (width == AccBlockW) ? '1 : ((AccBlockW'(1) << width) - 1);
   endfunction
 
-  task automatic run_array_spmv(input irz_dtype_e dtype);
+  // A kill or reset at cycle `at` of the stream ends the run early. After a kill every product
+  // already accepted must still return, bit-exact and within DrainCycles, and nothing else.
+  task automatic run_array_spmv(input irz_dtype_e dtype, input string disturb = "",
+                                input int unsigned at = 0, input bit started = 1'b0);
     logic [RawVecW-1:0] sched_sum[NumUnits][ArraySched];
     bit sched_due[NumUnits][ArraySched];
     int queue[NumUnits][$];
@@ -119,6 +173,9 @@
     int unsigned sum_delay;
     int idx;
     int remaining;
+    int unsigned loop_cycles;
+    bit stopping;
+    longint unsigned stop_cycle;
 
     keep = keep_mask(dtype, 4);
     sum_delay = (dtype == TypeFp64) ? Fp64MulStages : Fp32MulStages;
@@ -130,14 +187,37 @@
     foreach (pend[u]) pend[u] = -1;
     foreach (sched_due[u, s]) sched_due[u][s] = 1'b0;
     remaining = block_vecs.size();
-    array_start(OpSpmv, dtype);
+    loop_cycles = 0;
+    stopping = 1'b0;
+    stop_cycle = 0;
+    if (!started) array_start(OpSpmv, dtype);
 
     while (remaining != 0) begin
       @(negedge clk);
+      loop_cycles++;
+
+      // disturbance
+      if (disturb == "reset" && loop_cycles == at) begin
+        array_reset();
+        return;
+      end
+      if (arr_kill) begin
+        if (spmv_ready != '0) $fatal(1, "spmv product accepted during the kill");
+        arr_kill <= 1'b0;
+      end
+      if (disturb == "kill" && loop_cycles == at) begin
+        arr_kill <= 1'b1;
+        stopping = 1'b1;
+        stop_cycle = cycle;
+      end
+
       for (int u = 0; u < NumUnits; u++) begin
         // results
         if (spmv_res_valid[u]) begin
           if (expect_idx[u].size() == 0) $fatal(1, "spmv result without product");
+          if (stopping && cycle > stop_cycle + DrainCycles) begin
+            $fatal(1, "spmv result %0d cycles after the kill", cycle - stop_cycle);
+          end
           idx = expect_idx[u].pop_front();
           checked++;
           remaining--;
@@ -181,8 +261,24 @@
             spmv_prod[u].ctx <= 4'(idx);
           end
         end
+
+        // the product offered at the kill is withdrawn with the rest of the stream
+        if (stopping) begin
+          queue[u].delete();
+          pend[u] = -1;
+        end
         spmv_valid[u] <= (pend[u] >= 0);
       end
+
+      if (stopping) begin
+        remaining = 0;
+        for (int u = 0; u < NumUnits; u++) remaining += expect_idx[u].size();
+      end
+    end
+
+    if (stopping) begin
+      array_quiet_after_kill();
+      return;
     end
 
     repeat (4) @(negedge clk);
@@ -203,7 +299,9 @@
     logic [RawBlockW-1:0] a;
   } grp_vec_t;
 
-  task automatic run_array_spgemm(input irz_dtype_e dtype, input string path);
+  task automatic run_array_spgemm(input irz_dtype_e dtype, input string path,
+                                  input string disturb = "", input int unsigned at = 0,
+                                  input bit started = 1'b0);
     grp_vec_t grps[$];
     irz_bjob_t jobs[NumUnits][$];
     logic [AccBlockW-1:0] final_c[int];
@@ -222,6 +320,9 @@
     int key;
     int quiet;
     int jobs_left;
+    int unsigned loop_cycles;
+    bit stopping;
+    longint unsigned stop_cycle;
 
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
@@ -275,13 +376,39 @@
     grp_pend = 1'b0;
     foreach (job_pend[u]) job_pend[u] = 1'b0;
     quiet = 0;
-    array_start(OpSpgemm, dtype);
+    loop_cycles = 0;
+    stopping = 1'b0;
+    stop_cycle = 0;
+    if (!started) array_start(OpSpgemm, dtype);
 
     while (quiet < 40) begin
       @(negedge clk);
+      loop_cycles++;
+
+      // disturbance
+      if (disturb == "reset" && loop_cycles == at) begin
+        array_reset();
+        return;
+      end
+      if (arr_kill) begin
+        if (acc_req_valid != '0 || grp_ready) $fatal(1, "array took work during the kill");
+        arr_kill <= 1'b0;
+      end
+      if (disturb == "kill" && loop_cycles == at) begin
+        arr_kill <= 1'b1;
+        stopping = 1'b1;
+        stop_cycle = cycle;
+        grps.delete();
+        grp_pend = 1'b0;
+        foreach (jobs[u]) jobs[u].delete();
+        foreach (job_pend[u]) job_pend[u] = 1'b0;
+      end
+      if (stopping && acc_res_valid != '0 && cycle > stop_cycle + DrainCycles) begin
+        $fatal(1, "accumulator result %0d cycles after the kill", cycle - stop_cycle);
+      end
 
       // group loads
-      if (grp_hs) begin
+      if (grp_hs && !stopping) begin
         void'(grps.pop_front());
         grp_pend = 1'b0;
       end
@@ -298,7 +425,7 @@
 
       for (int u = 0; u < NumUnits; u++) begin
         // jobs
-        if (bjob_hs[u]) begin
+        if (bjob_hs[u] && !stopping) begin
           void'(jobs[u].pop_front());
           job_pend[u] = 1'b0;
         end
@@ -340,6 +467,11 @@
       end else begin
         quiet = 0;
       end
+    end
+
+    if (stopping) begin
+      array_quiet_after_kill();
+      return;
     end
 
     foreach (final_c[k]) begin

@@ -224,7 +224,46 @@
         default: dtype = TypeInt8;
       endcase
       run_array_spgemm(dtype, {cases_dir, "/", file, ".txt"});
+    end else if (name.substr(0, 10) == "array_kill_" || name.substr(0, 11) == "array_reset_") begin
+      run_disturbed(name);
     end else begin
       $fatal(1, "unknown test %s", name);
+    end
+  endtask
+
+  // A kill or a reset in mid-traffic, then the same vectors again from a clean start. The
+  // disturbance lands at a random cycle of the first pass, so products are in every stage.
+  task automatic run_disturbed(input string name);
+    string disturb;
+    string file;
+    irz_dtype_e dtype;
+    bit spgemm;
+    int unsigned at;
+    disturb = (name.substr(6, 9) == "kill") ? "kill" : "reset";
+    file = name.substr((disturb == "kill") ? 11 : 12, name.len() - 1);
+    spgemm = (file.substr(0, 6) == "spgemm_");
+    case (file.substr(file.len() - 4, file.len() - 1))
+      "fp64": dtype = TypeFp64;
+      "fp32": dtype = TypeFp32;
+      "bf16": dtype = TypeBf16;
+      default: dtype = TypeInt8;
+    endcase
+    for (int pass = 0; pass < 3; pass++) begin
+      at = 10 + ($urandom % 150);
+      $display("%s at cycle %0d of pass %0d", disturb, at, pass);
+      if (spgemm) begin
+        run_array_spgemm(dtype, {cases_dir, "/", file, ".txt"}, disturb, at);
+        if (disturb == "reset") begin
+          array_start_now(OpSpgemm, dtype);
+        end
+        run_array_spgemm(dtype, {cases_dir, "/", file, ".txt"}, "", 0, disturb == "reset");
+      end else begin
+        if (block_vecs.size() == 0) load_block({cases_dir, "/", file, ".txt"});
+        run_array_spmv(dtype, disturb, at);
+        if (disturb == "reset") begin
+          array_start_now(OpSpmv, dtype);
+        end
+        run_array_spmv(dtype, "", 0, disturb == "reset");
+      end
     end
   endtask

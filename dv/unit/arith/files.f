@@ -1,7 +1,6 @@
 +incdir+dv/unit/arith
 rtl/common/irz_pkg.sv
 rtl/arith/irz_arith_delay.sv
-rtl/arith/irz_lzc.sv
 rtl/arith/irz_fma_core.sv
 rtl/arith/irz_fma_fp32.sv
 rtl/arith/irz_fma_fp64.sv
