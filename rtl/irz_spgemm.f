@@ -10,8 +10,6 @@
 rtl/spmv/irz_spmv_dispatch.sv
 rtl/spmv/irz_spmv_idx_buf.sv
 rtl/spmv/irz_spmv_stage.sv
-rtl/spmv/irz_spmv_ctx.sv
-rtl/spmv/irz_spmv_issue.sv
 rtl/spmv/irz_spmv_unit.sv
 rtl/spmv/irz_spmv_gather.sv
 rtl/spmv/irz_spmv_scale.sv
