@@ -99,8 +99,9 @@ Weaknesses
    * - Top-level build
      - One top-level build in five failed with a C++ "incomplete type" error in the block unit's
        precompiled header, and one link failed on an incomplete block-unit archive. Both passed when
-       run again. It looks like a race in Verilator's ``--hierarchical`` build with ``-j 2``, and it
-       can hit CI at random.
+       run again. It looks like a race in Verilator's ``--hierarchical`` build with ``-j 2``. The
+       test runner therefore builds the top a second time from an empty folder when the first build
+       fails, which costs one more build whenever it happens.
    * - Elaboration memory
      - ``make elab`` splits wide cells before Yosys's ``check`` to save time, and its peak memory is
        about 10 GB on the whole top.

@@ -22,6 +22,7 @@ import json
 import os
 import re
 import shlex
+import shutil
 import signal
 import subprocess
 import sys
@@ -220,14 +221,29 @@ def build(root, bench):
                ["--top-module", top, "-Mdir", build_dir, "-o", "V" + top] + waivers + files)
     timeout = int(os.environ.get("BUILD_TIMEOUT", "1800"))
     start = time.time()
+    # Verilator's hierarchical build sometimes links the top before the block unit's library is
+    # complete, so a failed hierarchical build is run once more from an empty folder
+    attempts = 2 if hierarchical else 1
     with open(log_path, "w") as log:
-        log.write(" ".join(shlex.quote(part) for part in command) + "\n")
-        log.flush()
-        try:
-            result = run_group(command, root, log, timeout)
-        except subprocess.TimeoutExpired:
-            log.write("build timed out after %d s\n" % timeout)
-            return False
+        for attempt in range(attempts):
+            if attempt:
+                log.write("build failed, building again from an empty folder\n")
+                for entry in os.listdir(build_dir):
+                    if entry != "build.log":
+                        path = os.path.join(build_dir, entry)
+                        if os.path.isdir(path):
+                            shutil.rmtree(path)
+                        else:
+                            os.remove(path)
+            log.write(" ".join(shlex.quote(part) for part in command) + "\n")
+            log.flush()
+            try:
+                result = run_group(command, root, log, timeout)
+            except subprocess.TimeoutExpired:
+                log.write("build timed out after %d s\n" % timeout)
+                return False
+            if result.returncode == 0:
+                break
     # the mutant runner starts the rows of slow builds first
     with open(os.path.join(build_dir, "build-seconds.txt"), "w") as handle:
         handle.write("%.0f\n" % (time.time() - start))
