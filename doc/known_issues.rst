@@ -102,6 +102,9 @@ Weaknesses
        run again. It looks like a race in Verilator's ``--hierarchical`` build with ``-j 2``. The
        test runner therefore builds the top a second time from an empty folder when the first build
        fails, which costs one more build whenever it happens.
+   * - CI run time
+     - A full ``.ci/run`` takes 36 minutes on eight cores (lint 5, elab 15, test 10, mutants 8),
+       past the 30-minute aim. Elab of the flattened top is the largest part.
    * - Elaboration memory
      - ``make elab`` splits wide cells before Yosys's ``check`` to save time, and its peak memory is
        about 10 GB on the whole top.
