@@ -86,7 +86,7 @@ Each figure names the make target that measured it. Targets are those of the req
 | SPGEMM FP32, A x A, banded 4,096 square with 32 diagonals, block units busy (PERF_BUSY / 4 PERF_CYCLES) | 74.7% (27,672 cycles) | at least 70% | `make perf` (test `spgemm_perf_fp32_banded_4096`) |
 | CONVERT CSR to BCSR4, nonzeros per cycle | not measured, CONVERT not built | at least 1 | |
 | top-level simulation speed on `spmv_perf_fp32_8192` | about 2,470 cycles per second (280 before the FMA lanes were evaluated by stage) | at least 2,000 | `make perf` |
-| self-checking tests: eleven unit testbenches, the model self-check and 196 top-level cases against the reference model | 391 passed, 0 failed | all pass | `make test` |
+| self-checking tests: thirteen unit testbenches, the model self-check and 195 top-level cases against the reference model | 391 passed, 0 failed | all pass | `make test` |
 | mutants (30 rows over eleven units) | 28 killed, 2 survivors waived with their reasons | every row killed or justified | `make mutants` |
 | `.ci/run` (lint, elab, test, mutants) on eight cores | 36 minutes, every target passing once mutant m014 was pointed at the case that catches it | aim of 30 minutes | `.ci/run` |
 | read engine, beats per cycle per port at 300 + 100 cycles latency | 1.00 on each port | 1 | `make test-unit UNIT=rd_engine` (test `rd_rate_default_cfg`) |
