@@ -691,4 +691,12 @@ package irz_pkg;
     logic                  row_end;
   } irz_gemm_cblk_t;
 
+  // spmm link: dense B blocks (k, col_first) to (k, col_first + col_count - 1) of one k-group
+  typedef struct packed {
+    logic [BlkDimW-1:0]    k;
+    logic [3:0]            kmask;
+    logic [BlkDimW-1:0]    col_first;
+    logic [AccAddrW:0]     col_count;
+  } irz_spmm_breq_t;
+
 endpackage
