@@ -101,7 +101,9 @@ module irz_meta_fetch #(
   logic pass_ready;
   logic [BlkDimW-1:0] pass_base;
 
-  assign spmv_start = cmd_start_i && (cmd_i.desc.opcode == OpSpmv);
+  // spmm takes its a rows and indices from the spmv row issue
+  assign spmv_start = cmd_start_i &&
+                      ((cmd_i.desc.opcode == OpSpmv) || (cmd_i.desc.opcode == OpSpmm));
   assign gemm_cmd   = (cmd_i.desc.opcode == OpSpgemm) || (cmd_i.desc.opcode == OpSymbolic);
 
   // route the a metadata channels by the command latched at its start, when nothing is in flight,
