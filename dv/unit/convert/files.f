@@ -1,0 +1,2 @@
+-f rtl/convert/irz_convert.f
+dv/unit/convert/convert_tb.sv
