@@ -1,0 +1,2 @@
+-f rtl/vec/irz_vec_unit.f
+dv/unit/vec/vec_tb.sv
