@@ -212,7 +212,9 @@ and that no window finishes before its jobs were taken. The workloads contain wi
 rows, k-groups of more than 16 members split by the fetcher, windows without k-groups, FIFO windows
 longer than the half with skipped positions and up to three panel passes, windows at the block limit
 of the window former, positions near 2^31, m and n that are not multiples of 4, all four types,
-SYMBOLIC, and a kill in mid-traffic followed by a new command.
+SYMBOLIC, and a kill in mid-traffic followed by a new command. The SPMM workloads run one-row FIFO
+windows in passes of up to H columns, with rows without blocks (aload count 0, no member), one member
+per k-group and up to H B blocks per k-group.
 
 .. list-table::
    :header-rows: 1
@@ -240,6 +242,17 @@ SYMBOLIC, and a kill in mid-traffic followed by a new command.
    * - feed_default_cfg_random
      - IrzDefaultCfg, BF16, 300 cycles of latency
      - pass
+   * - feed_spmm_fp32, feed_spmm_fp64, feed_spmm_bf16, feed_spmm_int8
+     - IrzTestCfg, four SPMM commands of 24 rows with nb of 1, 2, 3 to 60 or H + 1 to H + 40
+     - pass
+   * - feed_spmm_nb1_rate, feed_spmm_nb2_rate
+     - IrzDefaultCfg, FP32, SPMM with 300 rows of 32 to 64 blocks and nb = 1 or 2, no stalls,
+       300 cycles of latency with up to 100 of jitter
+     - 14,095 products in 67,992 cycles (nb = 1) and 28,504 in 70,492 (nb = 2), about 0.2 and 0.4
+       B blocks per cycle. No rate is required.
+   * - feed_spmm_nb1_low_latency
+     - as feed_spmm_nb1_rate with 20 cycles of latency and no jitter
+     - 14,095 products in 22,162 cycles, 0.64 per cycle
    * - feed_banded_fp32_rate
      - IrzDefaultCfg, FP32, 256 block rows with blocks at abs(i - k) <= 4, 32-row windows, no
        stalls, 300 cycles of latency with up to 100 of jitter
@@ -249,3 +262,8 @@ SYMBOLIC, and a kill in mid-traffic followed by a new command.
 
 The rate test accepts every product at once and delivers B blocks without gaps, so it does not
 include the hazard stalls of the accumulator or the misses of the B cache.
+
+The SPMM rate tests show the cost of short windows. A half is armed only after its previous window
+has been released, so the A loads of a pass can start at most one window ahead, and each pass whose
+products take less than the memory latency waits for its A blocks. With 20 cycles of latency
+(feed_spmm_nb1_low_latency) the same workload reaches 0.64 products per cycle.

@@ -794,6 +794,69 @@ module gemm_feed_env #(
     n_dim = 4 * $urandom_range(20, 200) - $urandom_range(0, 3);
   endtask
 
+  // spmm form: one-row fifo windows in passes of up to H columns, one member per k-group, empty rows
+  task automatic build_spmm(int unsigned rows);
+    longint unsigned pos;
+    longint unsigned nb;
+    bit half;
+    int unsigned acc_half;
+    int unsigned pick;
+    int unsigned min_count;
+    pos = chance(30) ? (64'h8000_0000 - 64'($urandom_range(0, 3000))) : 64'($urandom_range(0, 500));
+    half = 1'b0;
+    acc_half = (shift == 3) ? AccHalfBlocks8 : AccHalfBlocks4;
+    pick = $urandom_range(0, 3);
+    case (pick)
+      0: nb = 1;
+      1: nb = 2;
+      2: nb = $urandom_range(3, 60);
+      default: nb = acc_half + $urandom_range(1, 40);
+    endcase
+    if ($value$plusargs("spmm_nb=%d", nb)) $display("gemm_feed_tb: spmm nb %0d", nb);
+    if (!$value$plusargs("spmm_min=%d", min_count)) min_count = 1;
+    for (int unsigned r = 0; r < rows; r++) begin
+      longint unsigned count;
+      int unsigned passes;
+      count = chance(20) ? 0 : $urandom_range(1, 3 * HalfBytes / block_bytes + 8);
+      if (min_count > 1) count = $urandom_range(min_count, 2 * min_count);
+      if (nb > acc_half && count > 6) count = $urandom_range(1, 6);
+      passes = int'((nb + acc_half - 1) / acc_half);
+      for (int unsigned p = 0; p < passes; p++) begin
+        irz_gemm_win_t   win;
+        longint unsigned products;
+        longint unsigned col_base;
+        longint unsigned col_count;
+        col_base = 64'(p) * acc_half;
+        col_count = (nb - col_base < acc_half) ? nb - col_base : acc_half;
+        win = '0;
+        win.half = half;
+        win.row0 = BlkDimW'(r);
+        win.rows = 1;
+        win.wlog = 0;
+        win.col_base = BlkDimW'(col_base);
+        win.first_panel = (p == 0);
+        win.last_panel = (p == passes - 1);
+        win.fifo = 1'b1;
+        start_window(win, pos, count);
+        products = 0;
+        for (longint unsigned q = pos; q < pos + count; q++) begin
+          longint unsigned gpos[$];
+          int unsigned grow[$];
+          longint unsigned cols[$];
+          gpos.push_back(q);
+          grow.push_back(0);
+          for (longint unsigned c = 0; c < col_count; c++) cols.push_back(col_base + c);
+          add_group(win, gpos, grow, cols, products);
+        end
+        end_window(win, products);
+        half = !half;
+      end
+      pos += count;
+    end
+    m_dim = 4 * rows - $urandom_range(0, 3);
+    n_dim = 4 * nb - $urandom_range(0, 3);
+  endtask
+
   // block (i, k) for |i - k| <= 4, 32-row windows
   task automatic build_banded(int unsigned block_rows);
     longint unsigned row_start[$];
@@ -1024,7 +1087,11 @@ module gemm_feed_env #(
       for (int unsigned c = 0; c < commands; c++) begin
         clear_workload();
         start_command(dtype_name, test == "symbolic");
-        build_random(windows, (test == "fifo") ? 100 : 25, (test == "fifo") ? 1 : 32);
+        if (test == "spmm") begin
+          build_spmm(windows);
+        end else begin
+          build_random(windows, (test == "fifo") ? 100 : 25, (test == "fifo") ? 1 : 32);
+        end
         pulse_start();
         run_to_end(400000, ok);
         driving <= 1'b0;
