@@ -171,7 +171,8 @@ def main():
                 for m in lengths:
                     for op in ([opcode] if opcode else [AXPY, DOT]):
                         lines += make_case(rng, op, dtype, m, special)
-        (out / (name + ".txt")).write_text("\n".join(lines) + "\n")
+        header = "written by dv/unit/vec/gen_vectors.py from the reference model, do not edit"
+        (out / (name + ".txt")).write_text("\n".join([header] + lines) + "\n")
         print("%s: %d lines" % (name, len(lines)))
 
 
