@@ -1,8 +1,9 @@
 Accumulator
 ===========
 
-The accumulator (``irz_accum``) holds the C blocks of SPGEMM and SYMBOLIC windows while the block units
-add products into them, and drains each finished window to the output assembler. It stores 4,096
+The accumulator (``irz_accum``) holds the C blocks of SPGEMM, SYMBOLIC and SPMM windows while the block
+units add products into them, and drains each finished window to the output assembler (SPGEMM and
+SYMBOLIC) or to the SPMM output unit. It stores 4,096
 FP32 blocks (``Cfg.AccumBlocks``, 256 KB) in two halves, so one window drains while the next computes.
 Each half has eight banks keyed by column block, and block unit u owns banks u and u + 4, so every
 unit gets one read-modify-write per cycle. A hazard tracker per unit holds back a product whose C block
@@ -14,8 +15,8 @@ The accumulator is built from four modules:
   drain order.
 * ``irz_accum_unit`` (one per block unit) holds the hazard tracker, the address stages, the bypass,
   the sum register and the result write.
-* ``irz_accum_drain`` scans the written slots of a half, reads them, drops zero blocks and queues the
-  records for the output assembler.
+* ``irz_accum_drain`` scans the written slots of a half (every panel column for SPMM), reads them,
+  drops zero blocks and queues the records.
 * ``irz_accum_check`` is a simulation-only reference of every slot, used by the assertions.
 
 Ports
@@ -214,6 +215,38 @@ When the scan has issued the read of the last slot and the last row end, the fla
 cleared and the half is free for its next window. The records still in the stages no longer need the
 RAM.
 
+SPMM drain
+~~~~~~~~~~
+
+SPMM writes a dense C, so its drain sends every column block of the panel that lies inside C, written or
+not. For each window row it walks the panel columns 0 to L in ascending order, where L is
+min(P, nb - col_base) - 1, and emits one block record per cycle. A written slot is read from the RAM as
+above. A slot not written in the window is not read, and its record carries a sum of +0 (0 for INT8).
+No block is dropped. The row end record follows the row's blocks when the window has ``last_panel`` set,
+exactly as for SPGEMM. L is computed in the start cycle from the window itself, because ``plog`` of the
+half being started is not yet selected in that cycle. The scan finishes in the cycle of its last
+record, so consecutive SPMM passes of one-row windows lose one cycle between them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Opcode
+     - Slots drained
+     - Zero blocks
+     - Sum of a record
+   * - SPGEMM
+     - written
+     - dropped
+     - C block
+   * - SYMBOLIC
+     - written
+     - kept
+     - 0
+   * - SPMM
+     - every panel column below nb
+     - kept
+     - C block, or +0 for a slot not written
+
 Kill
 ----
 
@@ -250,6 +283,8 @@ result owed and a 32-bit fold of the last result, and checks the following.
        draining half is offered, results never exceed the product count
      - ``irz_accum``, ``irz_accum_drain``
    * - the record FIFO never refuses a record, rows drain in order
+     - ``irz_accum_drain``
+   * - an SPMM pass starts inside C, and the dense scan emits one record per cycle at most
      - ``irz_accum_drain``
 
 Model check
@@ -347,6 +382,16 @@ window (order, drops, row ends) from the product stream, and compares every reco
    * - ``accum_reset_int8``, ``accum_reset_fp64``
      - reset in mid-traffic, every valid and ready output low during reset, and a command in the first
        cycle after reset
+   * - ``accum_spmm_fp32``, ``_fp64``, ``_int8``
+     - SPMM rows of one to three panel passes (one pass with n = 21 for INT8), windows without
+       products, and some windows of 2 to 4 rows, with output stalls
+   * - ``accum_spmm_test_cfg``
+     - SPMM at ``IrzTestCfg`` (BF16), where every row takes three passes
+   * - ``accum_spmm_rate_fp32``
+     - one SPMM pass of 2,048 columns with a written slot in every seventh column, which must drain at
+       0.95 records per cycle or more
+   * - ``accum_spmm_kill_fp32``
+     - kill inside SPMM passes, then a new SPMM command
 
 Measured results
 ----------------
@@ -368,6 +413,8 @@ Measured results
      - 33 records in 33 cycles and 17 in 17 cycles (1.000)
    * - shortest update distance on one slot
      - 13 cycles (FP32, INT8), 20 cycles (FP64)
+   * - SPMM drain, FP32, 2,048 columns and one row end
+     - 2,049 records in 2,049 cycles (1.000)
 
 The testbench uses a behavioral block unit rather than ``irz_block_array``, so the two are first run
 together in the top-level tests.

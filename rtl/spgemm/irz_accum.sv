@@ -50,6 +50,7 @@ module irz_accum #(
   logic fp64_q;
   logic int8_q;
   logic symbolic_q;
+  logic spmm_q;
   logic [BlkDimW-1:0] last_row_q;
   logic [BlkDimW-1:0] last_col_q;
   logic [3:0] row_tail_q;
@@ -68,6 +69,7 @@ module irz_accum #(
       fp64_q <= 1'b0;
       int8_q <= 1'b0;
       symbolic_q <= 1'b0;
+      spmm_q <= 1'b0;
     end else if (cmd_start_i) begin
       // symbolic ignores the type and uses the fp32 layout and timing
       fp64_q <= (irz_dtype_e'(cmd_i.desc.dtype) == TypeFp64) &&
@@ -75,6 +77,7 @@ module irz_accum #(
       int8_q <= (irz_dtype_e'(cmd_i.desc.dtype) == TypeInt8) &&
                 (irz_opcode_e'(cmd_i.desc.opcode) != OpSymbolic);
       symbolic_q <= (irz_opcode_e'(cmd_i.desc.opcode) == OpSymbolic);
+      spmm_q <= (irz_opcode_e'(cmd_i.desc.opcode) == OpSpmm);
     end
   end
 
@@ -393,6 +396,7 @@ module irz_accum #(
       .fp64_i      (fp64_q),
       .int8_i      (int8_q),
       .symbolic_i  (symbolic_q),
+      .spmm_i      (spmm_q),
       .last_row_i  (last_row_q),
       .last_col_i  (last_col_q),
       .row_tail_i  (row_tail_q),

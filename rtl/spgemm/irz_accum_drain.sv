@@ -12,6 +12,7 @@ module irz_accum_drain #(
     input  logic                                             fp64_i,
     input  logic                                             int8_i,
     input  logic                                             symbolic_i,
+    input  logic                                             spmm_i,
     // in-range edges of C
     input  logic                    [  irz_pkg::BlkDimW-1:0] last_row_i,
     input  logic                    [  irz_pkg::BlkDimW-1:0] last_col_i,
@@ -19,7 +20,7 @@ module irz_accum_drain #(
     input  logic                    [                   3:0] col_tail_i,
     // window of the half to drain, held from start to done
     input  logic                                             start_i,
-    // the half, wlog, first_panel and fifo fields are not needed here
+    // the half, first_panel and fifo fields are not needed here
     // verilator lint_off UNUSEDSIGNAL
     input  irz_pkg::irz_gemm_win_t                           win_i,
     // verilator lint_on UNUSEDSIGNAL
@@ -100,6 +101,8 @@ module irz_accum_drain #(
   logic s2_valid_q;
   logic [FifoCountW-1:0] fifo_count;
   logic credit;
+  logic sparse_scan;
+  logic dense_q;
 
   // a record leaving this cycle frees its entry for the read issued now
   assign credit = (32'(fifo_count) + 32'(s1_valid_q) + 32'(s2_valid_q)) <
@@ -132,28 +135,97 @@ module irz_accum_drain #(
   logic cur_valid;
   logic boundary;
 
-  assign cur_valid = active_q & (cur_word_q != '0);
+  assign cur_valid = sparse_scan & (cur_word_q != '0);
   assign bit_next  = lowest_bit(cur_word_q);
   assign cur_rest  = cur_word_q & ~(GroupBits'(1) << bit_next);
   assign slot_next = {cur_group_q, bit_next};
   assign slot_row  = RowW'(slot_next >> plog_i);
   assign boundary  = last_panel_q & (slot_row != cur_row_q);
 
+  // dense scan of every panel column, one row after another
+  logic dense_tail_q;
+  logic [RowW-1:0] dense_row_q;
+  logic [SlotW-1:0] dense_col_q;
+  logic [SlotW-1:0] dense_last_q;
+  logic [SlotW-1:0] dense_slot;
+  logic dense_row_last;
+  logic dense_col_last;
+  logic emit_dense;
+  logic dense_finish;
+
+  assign sparse_scan = active_q & ~dense_q;
+  assign dense_slot = (SlotW'(dense_row_q) << plog_i) | dense_col_q;
+  assign dense_row_last = (dense_row_q == rows_q - 1'b1);
+  assign dense_col_last = (dense_col_q == dense_last_q);
+  assign emit_dense = dense_q & ~dense_tail_q & credit;
+  assign dense_finish = dense_row_last & ((emit_dense & dense_col_last & ~last_panel_q) |
+      (dense_q & dense_tail_q & credit));
+
+  // last panel column inside C, taken from the window itself because plog_i still follows the
+  // previous half in the start cycle
+  logic [LogW-1:0] start_plog;
+  logic [BlkDimW-1:0] start_span;
+  logic [SlotW-1:0] start_last;
+
+  assign start_plog = LogW'(SlotW) - LogW'(fp64_i) - LogW'(win_i.wlog);
+  assign start_span = last_col_i - win_i.col_base;
+  assign start_last = ((start_span >> start_plog) != '0) ?
+      ~(SlotW'({SlotW{1'b1}}) << start_plog) : SlotW'(start_span);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dense_q <= 1'b0;
+      dense_tail_q <= 1'b0;
+      dense_row_q <= '0;
+      dense_col_q <= '0;
+      dense_last_q <= '0;
+    end else if (flush_i) begin
+      dense_q <= 1'b0;
+      dense_tail_q <= 1'b0;
+    end else if (start_i) begin
+      dense_q <= spmm_i;
+      dense_tail_q <= 1'b0;
+      dense_row_q <= '0;
+      dense_col_q <= '0;
+      dense_last_q <= start_last;
+    end else if (dense_q) begin
+      if (dense_finish) begin
+        dense_q <= 1'b0;
+      end
+      if (emit_dense) begin
+        dense_col_q <= dense_col_last ? '0 : dense_col_q + 1'b1;
+        if (dense_col_last) begin
+          if (last_panel_q) begin
+            dense_tail_q <= 1'b1;
+          end else begin
+            dense_row_q <= dense_row_q + 1'b1;
+          end
+        end
+      end
+      if (dense_tail_q && credit) begin
+        dense_tail_q <= 1'b0;
+        dense_row_q  <= dense_row_q + 1'b1;
+      end
+    end
+  end
+
   // scan actions
   logic emit_block;
+  logic emit_scan;
   logic emit_row_end;
   logic take_buf;
   logic load_buf;
   logic exhausted;
   logic finish;
 
-  assign exhausted = active_q & (cur_word_q == '0) & ~buf_valid_q & ~group_found;
-  assign emit_block = cur_valid & ~boundary & credit;
+  assign exhausted = sparse_scan & (cur_word_q == '0) & ~buf_valid_q & ~group_found;
+  assign emit_scan = cur_valid & ~boundary & credit;
   assign emit_row_end = credit & ((cur_valid & boundary) |
-      (exhausted & last_panel_q & (cur_row_q != rows_q)));
-  assign finish = exhausted & (~last_panel_q | (cur_row_q == rows_q));
-  assign take_buf = active_q & buf_valid_q & ((cur_word_q == '0) | (emit_block & (cur_rest == '0)));
-  assign load_buf = active_q & group_found & (~buf_valid_q | take_buf);
+      (exhausted & last_panel_q & (cur_row_q != rows_q)) | (dense_q & dense_tail_q));
+  assign emit_block = emit_scan | emit_dense;
+  assign finish = (exhausted & (~last_panel_q | (cur_row_q == rows_q))) | dense_finish;
+  assign take_buf = sparse_scan & buf_valid_q & ((cur_word_q == '0) | (emit_scan & (cur_rest == '0)));
+  assign load_buf = sparse_scan & group_found & (~buf_valid_q | take_buf);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -185,7 +257,7 @@ module irz_accum_drain #(
       end
       if (take_buf) begin
         cur_word_q <= buf_word_q;
-      end else if (emit_block) begin
+      end else if (emit_scan) begin
         cur_word_q <= cur_rest;
       end
       if (load_buf) begin
@@ -208,11 +280,12 @@ module irz_accum_drain #(
   end
 
   assign done_o = finish & ~flush_i;
-  assign rd_valid_o = emit_block & ~flush_i;
-  assign rd_slot_o = slot_next;
+  assign rd_valid_o = (emit_scan | (emit_dense & written_i[dense_slot])) & ~flush_i;
+  assign rd_slot_o = dense_q ? dense_slot : slot_next;
 
   // record stages
   logic s1_block_q;
+  logic s1_written_q;
   logic [RowW-1:0] s1_row_q;
   logic [SlotW-1:0] s1_col_q;
   logic [BlkDimW-1:0] row0_q;
@@ -227,9 +300,15 @@ module irz_accum_drain #(
       col_base_q <= win_i.col_base;
     end
     if (emit_block || emit_row_end) begin
-      s1_block_q <= emit_block;
-      s1_row_q   <= emit_block ? slot_row : cur_row_q;
-      s1_col_q   <= slot_next & col_mask;
+      s1_block_q   <= emit_block;
+      s1_written_q <= emit_scan | written_i[dense_slot];
+      if (dense_q) begin
+        s1_row_q <= dense_row_q;
+        s1_col_q <= dense_col_q;
+      end else begin
+        s1_row_q <= emit_block ? slot_row : cur_row_q;
+        s1_col_q <= slot_next & col_mask;
+      end
     end
   end
 
@@ -256,7 +335,7 @@ module irz_accum_drain #(
       s2_block_q <= s1_block_q;
       s2_row_q   <= row0_q + BlkDimW'(s1_row_q);
       s2_col_q   <= col_base_q + BlkDimW'(s1_col_q);
-      s2_data_q  <= rd_block_i;
+      s2_data_q  <= s1_written_q ? rd_block_i : '0;
     end
   end
 
@@ -286,7 +365,7 @@ module irz_accum_drain #(
   end
 
   assign all_zero = &elem_zero;
-  assign keep = ~s2_block_q | symbolic_i | ~all_zero;
+  assign keep = ~s2_block_q | symbolic_i | spmm_i | ~all_zero;
 
   assign record.row = s2_row_q;
   assign record.col = s2_block_q ? s2_col_q : '0;
@@ -323,12 +402,19 @@ module irz_accum_drain #(
   one_emit_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(emit_block && emit_row_end));
   emitted_slot_written_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) emit_block |-> written_i[slot_next]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) emit_scan |-> written_i[slot_next]);
+  dense_only_for_spmm_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dense_q |-> spmm_i && active_q);
+  dense_panel_below_nb_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start_i && spmm_i |-> win_i.col_base <= last_col_i);
+  dense_one_record_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(emit_dense && dense_tail_q));
   rows_in_order_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cur_valid && boundary |-> slot_row > cur_row_q);
   row_in_window_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) emit_block |-> slot_row < rows_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) emit_scan |-> slot_row < rows_q);
   cblk_hold_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
       cblk_valid_o && !cblk_ready_i |=> cblk_valid_o && $stable(

@@ -81,6 +81,7 @@ module accum_env #(
   bit fp64;
   bit int8;
   bit symbolic;
+  bit spmm;
   bit killed;
   int sum_delay;
   int latency;
@@ -296,6 +297,14 @@ module accum_env #(
     return !any;
   endfunction
 
+  // spmm drains every panel column below nb, written or not
+  function automatic int panel_count(irz_gemm_win_t win, int plog);
+    int count;
+    count = 1 << plog;
+    if (int'(cmd.nb) - int'(win.col_base) < count) count = int'(cmd.nb) - int'(win.col_base);
+    return count;
+  endfunction
+
   // expected drain of one window from its own products
   task automatic expect_window(irz_gemm_win_t win, product_t prods[$]);
     block_t total[int];
@@ -306,7 +315,27 @@ module accum_env #(
       key = key_of(prods[i].tag);
       total[key] = add_block(total.exists(key) ? total[key] : '0, prods[i].value);
     end
-    for (int r = 0; r < int'(win.rows); r++) begin
+    for (int r = 0; r < int'(win.rows) && spmm; r++) begin
+      for (int c = 0; c < panel_count(win, plog); c++) begin
+        irz_gemm_cblk_t e;
+        int key;
+        key = r * 4096 + c;
+        e.row = BlkDimW'(int'(win.row0) + r);
+        e.col = BlkDimW'(int'(win.col_base) + c);
+        e.sum = total.exists(key) ? total[key] : '0;
+        e.block = 1'b1;
+        e.row_end = 1'b0;
+        expect_q.push_back(e);
+      end
+      if (win.last_panel) begin
+        irz_gemm_cblk_t e;
+        e = '0;
+        e.row = BlkDimW'(int'(win.row0) + r);
+        e.row_end = 1'b1;
+        expect_q.push_back(e);
+      end
+    end
+    for (int r = 0; r < int'(win.rows) && !spmm; r++) begin
       for (int c = 0; c < (1 << plog); c++) begin
         int key;
         key = r * 4096 + c;
@@ -413,6 +442,7 @@ module accum_env #(
     fp64 = (dtype == 0);
     int8 = (dtype == 3);
     symbolic = (opcode == 4);
+    spmm = (opcode == 2);
     sum_delay = fp64 ? Fp64MulStages : Fp32MulStages;
     latency = fp64 ? 22 : 14;
     next_half = 0;
@@ -618,6 +648,55 @@ module accum_env #(
     end
   endtask
 
+  // every pass of one spmm row, products on random columns of each pass
+  task automatic spmm_row(int row, int rows, int products, int gap_max);
+    int p;
+    int passes;
+    p = half_blocks() >> wlog_of(rows);
+    passes = (int'(cmd.nb) + p - 1) / p;
+    for (int pass = 0; pass < passes && !killed; pass++) begin
+      irz_gemm_win_t w;
+      product_t prods[$];
+      int count;
+      w = make_window(row, rows, pass * p, pass == passes - 1);
+      w.first_panel = (pass == 0);
+      count = panel_count(w, SlotLog - (fp64 ? 1 : 0) - int'(w.wlog));
+      for (int i = 0; i < products; i++) begin
+        prods.push_back(make_product($urandom_range(rows - 1), $urandom_range(count - 1),
+                                     $urandom_range(gap_max)));
+      end
+      run_window(w, prods);
+    end
+  endtask
+
+  task automatic test_spmm(int windows);
+    for (int i = 0; i < windows; i++) begin
+      int rows;
+      rows = (i % 4 == 3) ? 1 + $urandom_range(3) : 1;
+      spmm_row(i * 4, rows, (i % 5 == 2) ? 0 : $urandom_range(60), max_gap);
+    end
+    wait_drained(400000);
+  endtask
+
+  // one full panel with a written slot in every seventh column
+  task automatic test_spmm_rate();
+    irz_gemm_win_t w;
+    product_t prods[$];
+    real rate;
+    w = make_window(0, 1, 0, 1'b1);
+    for (int c = 0; c < int'(cmd.nb); c += 7) prods.push_back(make_product(0, c, 0));
+    cblk_count = 0;
+    run_window(w, prods);
+    wait_drained(100000);
+    rate = real'(cblk_count) / real'(last_cblk - first_cblk + 1);
+    $display("accum_tb: spmm drain %0d records in %0d cycles (%0.3f per cycle)", cblk_count,
+             last_cblk - first_cblk + 1, rate);
+    if (rate < 0.95) begin
+      $error("tb: spmm drain below one block per cycle");
+      errors++;
+    end
+  endtask
+
   // kill with results still in the units
   task automatic test_kill(int windows);
     for (int k = 0; k < 3; k++) begin
@@ -626,7 +705,10 @@ module accum_env #(
       feeding = 1'b1;
       fork
         begin
-          for (int i = 0; i < windows && !killed; i++) random_window(i * 32, 6, 40, 2);
+          for (int i = 0; i < windows && !killed; i++) begin
+            if (spmm) spmm_row(i, 1, 40, 2);
+            else random_window(i * 32, 6, 40, 2);
+          end
           pause_wctl();
           feeding = 1'b0;
         end
@@ -646,8 +728,13 @@ module accum_env #(
       kill <= 1'b0;
       @(posedge clk);
       killed = 1'b0;
-      start_command(int8 ? 3 : (fp64 ? 0 : 1), 3, 1 << 20, 1 << 20);
-      for (int i = 0; i < 3; i++) random_window(i * 32, 4, 30, 3);
+      if (spmm) begin
+        start_command(int8 ? 3 : (fp64 ? 0 : 1), 2, int'(cmd.desc.m), int'(cmd.desc.n));
+        for (int i = 0; i < 3; i++) spmm_row(i, 1, 30, 3);
+      end else begin
+        start_command(int8 ? 3 : (fp64 ? 0 : 1), 3, 1 << 20, 1 << 20);
+        for (int i = 0; i < 3; i++) random_window(i * 32, 4, 30, 3);
+      end
       wait_drained(50000);
     end
     $display("accum_tb: %0d of 3 kills inside a window, %0d results arrived under kill",
@@ -742,11 +829,21 @@ module accum_env #(
       m = 4 * 50 - 1;
       n = 4 * 40 - 2;
     end
+    if ($test$plusargs("spmm")) begin
+      int p;
+      int narrow;
+      p = (dtype == 0) ? HalfSlots / 2 : HalfSlots;
+      if (!$value$plusargs("narrow=%d", narrow)) narrow = 0;
+      m = 4 * 40 - 1;
+      n = (narrow != 0) ? narrow : ((test == "spmm_rate") ? 4 * p : 4 * (p + p / 2 + 3) - 1);
+    end
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
-    start_command(dtype, (test == "symbolic") ? 4 : 3, m, n);
+    start_command(dtype, (test == "symbolic") ? 4 : ($test$plusargs("spmm") ? 2 : 3), m, n);
     case (test)
+      "spmm": test_spmm(windows);
+      "spmm_rate": test_spmm_rate();
       "distance": test_distance();
       "wmap": test_wmap();
       "zero": test_zero();
