@@ -12,12 +12,13 @@ BUILD := build
 VLT := rtl/lint/verilator.vlt
 SLANG_ARGS := rtl/lint/slang.args
 TOP_LIST := $(wildcard rtl/irz_spgemm.f)
-UNIT_LISTS := $(sort $(filter-out rtl/common.f rtl/irz_spgemm.f,$(wildcard rtl/*.f rtl/*/*.f)))
+UNIT_LISTS := $(sort $(filter-out rtl/common.f rtl/irz_spgemm.f rtl/spmm/irz_spmm.f,$(wildcard rtl/*.f rtl/*/*.f)))
 COMMON_CELLS := $(filter-out irz_pkg,$(basename $(notdir $(wildcard rtl/common/*.sv))))
 
 # shipped builds as top:list, where '-' means the common cells alone
 LINT_BUILDS := $(foreach c,$(COMMON_CELLS),$(c):-) \
                $(foreach f,$(UNIT_LISTS),$(basename $(notdir $(f))):$(f)) \
+               irz_spmm_src:rtl/spmm/irz_spmm.f irz_spmm_gather:rtl/spmm/irz_spmm.f \
                $(if $(TOP_LIST),irz_spgemm_top:$(TOP_LIST))
 ELAB_BUILDS := $(if $(TOP_LIST),irz_spgemm_top:$(TOP_LIST),$(LINT_BUILDS))
 
@@ -30,7 +31,7 @@ lint:
 	@mkdir -p $(BUILD)/lint; pass=0; fail=0; \
 	for build in $(LINT_BUILDS); do \
 	  top=$${build%%:*}; list=$${build#*:}; log=$(BUILD)/lint/$$top.log; \
-	  files="-f rtl/common.f"; [ "$$list" = "-" ] || files="$$files -f $$list"; \
+	  files=$$($(PYTHON) dv/run_tests.py --list-files rtl/common.f $${list#-}); \
 	  if verilator -Wall --lint-only $(VLT) $$files --top-module $$top > $$log 2>&1 && \
 	     slang -f $(SLANG_ARGS) $$files --top $$top >> $$log 2>&1; then \
 	    echo "PASS  lint $$top"; pass=$$((pass + 1)); \
@@ -52,7 +53,7 @@ elab:
 	@mkdir -p $(BUILD)/elab; pass=0; fail=0; \
 	for build in $(ELAB_BUILDS); do \
 	  top=$${build%%:*}; list=$${build#*:}; log=$(BUILD)/elab/$$top.log; il=$(BUILD)/elab/$$top.il; \
-	  files="-f rtl/common.f"; [ "$$list" = "-" ] || files="$$files -f $$list"; \
+	  files=$$($(PYTHON) dv/run_tests.py --list-files rtl/common.f $${list#-}); \
 	  if ! yosys -q -l $$log -p "read_slang -D SYNTHESIS --ignore-assertions --unroll-limit=65536 $$files --top $$top; \
 	      hierarchy -check -top $$top; proc; flatten; opt_clean; write_rtlil $$il; \
 	      select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
@@ -100,9 +101,10 @@ model:
 # PARAMS="Name value ..." overrides top-level parameters; the block array does not map flat in
 # reasonable time, so it is built bottom-up by its own script
 SYNTH_DIR = $(abspath $(BUILD)/synth-$(TOP))
-SYNTH_LIST = $(if $(filter irz_spgemm_top,$(TOP)),$(TOP_LIST),$(firstword $(wildcard rtl/$(TOP).f rtl/*/$(TOP).f)))
-# a module without a list of its own takes every file of its folder
-SYNTH_FOLDER = $(if $(SYNTH_LIST),,$(filter-out rtl/common/%,$(wildcard $(dir $(firstword $(wildcard rtl/*/$(TOP).sv)))*.sv)))
+# a module without a list of its own takes the list that names its file
+SYNTH_SOURCE = $(firstword $(wildcard rtl/*/$(TOP).sv))
+SYNTH_OWNER = $(if $(SYNTH_SOURCE),$(shell grep -l -x -F '$(SYNTH_SOURCE)' rtl/*/*.f))
+SYNTH_LIST = $(if $(filter irz_spgemm_top,$(TOP)),$(TOP_LIST),$(firstword $(wildcard rtl/$(TOP).f rtl/*/$(TOP).f) $(SYNTH_OWNER)))
 
 synth:
 	@[ -n "$(TOP)" ] || { echo "usage: make synth TOP=<module>"; exit 1; }
@@ -111,7 +113,8 @@ ifneq ($(filter irz_block_array irz_block_unit,$(TOP)),)
 	@BUILD=$(abspath $(BUILD)) syn/arith/block_array.sh
 else
 	@rm -rf $(SYNTH_DIR); mkdir -p $(SYNTH_DIR)
-	@files="$$($(PYTHON) dv/run_tests.py --list-files rtl/common.f $(SYNTH_LIST)) $(abspath $(SYNTH_FOLDER))"; \
+	@[ -n "$(SYNTH_LIST)" ] || { echo "no file list holds $(TOP)"; exit 1; }
+	@files="$$($(PYTHON) dv/run_tests.py --list-files rtl/common.f $(SYNTH_LIST))"; \
 	$(MAKE) -C $(FLOW_HOME) WORK_HOME=$(SYNTH_DIR) DESIGN_CONFIG=$(abspath syn/config.mk) \
 	  IRZ_ROOT=$(CURDIR) IRZ_TOP=$(TOP) IRZ_VERILOG_FILES="$$files" VERILOG_TOP_PARAMS="$(PARAMS)" synth \
 	  > $(SYNTH_DIR)/flow.log 2>&1 || { tail -30 $(SYNTH_DIR)/flow.log; exit 1; }; \

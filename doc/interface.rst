@@ -604,7 +604,7 @@ Descriptor check
 A dispatched descriptor completes as BAD_DESCRIPTOR, with no memory access other than its record,
 when any of these holds:
 
-* the opcode is not 1 to 7, or the command is not present in this build (see `Build contents`_);
+* the opcode is not 1 to 7;
 * the type is above 3 (SYMBOLIC ignores the type);
 * a dimension the command uses is 0 or above 2^31;
 * SPMM with ldb or ldc below n;
@@ -960,9 +960,3 @@ data, and then writes the record. A command's record write (AWVALID of the recor
 4,096 cycles after the last R or B handshake of the command's data traffic, or after its dispatch when
 it made no data access. The bound excludes cycles in which a write port holds AWREADY or WREADY low
 while the record waits for it.
-
-Build contents
---------------
-
-This build contains SPMV, SPGEMM and SYMBOLIC. The other opcodes (SPMM, CONVERT, DOT and AXPY)
-complete as BAD_DESCRIPTOR until their units are present.

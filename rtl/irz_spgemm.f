@@ -7,6 +7,10 @@
 -f rtl/spgemm/irz_gemm_feed.f
 -f rtl/spgemm/irz_accum.f
 -f rtl/spgemm/irz_out_asm.f
+-f rtl/spmm/irz_spmm.f
+-f rtl/spmm/irz_spmm_out.f
+-f rtl/convert/irz_convert.f
+-f rtl/vec/irz_vec_unit.f
 rtl/spmv/irz_spmv_dispatch.sv
 rtl/spmv/irz_spmv_idx_buf.sv
 rtl/spmv/irz_spmv_stage.sv

@@ -1,5 +1,5 @@
 module irz_cmd_check #(
-    parameter logic [7:0] OpcodeMask = 8'b0000_0010
+    parameter logic [7:0] OpcodeMask = 8'b1111_1110
 ) (
     input  logic                                           clk_i,
     input  logic                                           rst_ni,

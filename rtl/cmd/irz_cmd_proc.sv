@@ -5,7 +5,7 @@ module irz_cmd_proc
     parameter type apb_req_t = irz_pkg::apb_req_t,
     parameter type apb_rsp_t = irz_pkg::apb_rsp_t,
     parameter int unsigned NumErrSources = 4,
-    parameter logic [7:0] OpcodeMask = 8'b0000_0010
+    parameter logic [7:0] OpcodeMask = 8'b1111_1110
 ) (
     input  logic                                      clk_i,
     input  logic                                      rst_ni,

@@ -21,11 +21,12 @@ module irz_spgemm_top #(
   import irz_pkg::*;
 
   localparam int unsigned NumUnits = Cfg.NumUnits;
-  localparam int unsigned NumErrSources = 3;
+  localparam int unsigned NumErrSources = 4;
   localparam int unsigned ErrRead = 0;
   localparam int unsigned ErrWrite = 1;
   localparam int unsigned ErrMeta = 2;
-  localparam logic [7:0] OpcodeMask = 8'b0001_1010;
+  localparam int unsigned ErrConvert = 3;
+  localparam int unsigned NumFill = 4;
 
   if (Cfg.NumRdPorts != 4 || Cfg.NumWrPorts != 2) begin : gen_port_check
     $error("irz_spgemm_top: the port lists are fixed at four read and two write ports");
@@ -61,6 +62,23 @@ module irz_spgemm_top #(
   logic [2:0] busy_units;
   logic [63:0] out_count;
   logic out_cap_overflow;
+  logic convert_idle;
+  logic [63:0] convert_count;
+  logic convert_cap_overflow;
+  logic vec_idle;
+  logic vec_flag_invalid;
+  logic vec_flag_overflow;
+  logic [63:0] vec_result;
+  logic spmm_src_idle;
+  logic spmm_gather_idle;
+  logic spmm_out_idle;
+  logic spmm_flag_invalid;
+  logic spmm_flag_overflow;
+
+  // command routing of shared links, stable while a command runs
+  logic spmm_cmd;
+  logic convert_cmd;
+  logic dot_cmd;
 
   // records
   logic rec_valid;
@@ -83,14 +101,8 @@ module irz_spgemm_top #(
   irz_wr_beat_t wr_beat[NumWrClients];
 
   // spmv links
-  logic spmv_row_valid;
-  logic spmv_row_ready;
   irz_spmv_row_t spmv_row;
-  logic spmv_idx_req_valid;
-  logic spmv_idx_req_ready;
   irz_spmv_idx_req_t spmv_idx_req;
-  logic spmv_idx_valid;
-  logic spmv_idx_ready;
   irz_spmv_idx_beat_t spmv_idx;
   logic [NumUnits-1:0] prod_valid;
   logic [NumUnits-1:0] prod_ready;
@@ -134,6 +146,62 @@ module irz_spgemm_top #(
   logic cblk_ready;
   irz_gemm_cblk_t cblk;
 
+  // links as seen by their sources before the spmm routing
+  logic meta_spmv_row_valid;
+  logic meta_spmv_row_ready;
+  logic meta_idx_req_valid;
+  logic meta_idx_req_ready;
+  logic meta_idx_valid;
+  logic meta_idx_ready;
+  logic gemm_aload_valid;
+  logic gemm_aload_ready;
+  irz_gemm_aload_t gemm_aload;
+  logic gemm_feed_valid;
+  logic gemm_feed_ready;
+  irz_gemm_feed_t gemm_feed;
+  logic bcache_bblk_valid;
+  logic bcache_bblk_ready;
+  irz_gemm_bblk_t bcache_bblk;
+  logic out_cblk_ready;
+  logic spmv_idx_req_valid_path;
+  logic spmv_idx_ready_path;
+  logic spmv_row_ready_path;
+  irz_spmv_idx_req_t spmv_idx_req_path;
+
+  // spmm links
+  logic spmm_row_ready;
+  logic spmm_idx_req_valid;
+  irz_spmv_idx_req_t spmm_idx_req;
+  logic spmm_idx_ready;
+  logic spmm_aload_valid;
+  irz_gemm_aload_t spmm_aload;
+  logic spmm_feed_valid;
+  irz_gemm_feed_t spmm_feed;
+  logic breq_valid;
+  logic breq_ready;
+  irz_spmm_breq_t breq;
+  logic spmm_bblk_valid;
+  irz_gemm_bblk_t spmm_bblk;
+  logic spmm_cblk_ready;
+
+  // shared read and write channels: bcache fills and the spmm gather, old y and old c, y and c
+  logic [NumFill-1:0] fill_req_valid;
+  irz_rd_req_t fill_req[NumFill];
+  logic [NumFill-1:0] fill_rsp_ready;
+  logic [NumFill-1:0] gather_req_valid;
+  irz_rd_req_t gather_req[NumFill];
+  logic [NumFill-1:0] gather_rsp_ready;
+  logic yold_req_valid;
+  irz_rd_req_t yold_req;
+  logic yold_rsp_ready;
+  logic cold_req_valid;
+  irz_rd_req_t cold_req;
+  logic cold_rsp_ready;
+  logic y_wr_valid;
+  irz_wr_beat_t y_wr;
+  logic c_wr_valid;
+  irz_wr_beat_t c_wr;
+
   // reset
   irz_rst_sync u_rst_sync (
       .clk_i (clk_i),
@@ -146,8 +214,7 @@ module irz_spgemm_top #(
       .Cfg          (Cfg),
       .apb_req_t    (apb_req_t),
       .apb_rsp_t    (apb_rsp_t),
-      .NumErrSources(NumErrSources),
-      .OpcodeMask   (OpcodeMask)
+      .NumErrSources(NumErrSources)
   ) u_cmd_proc (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
@@ -162,9 +229,9 @@ module irz_spgemm_top #(
       .err_i          (err),
       .flag_invalid_i (flag_invalid),
       .flag_overflow_i(flag_overflow),
-      .count_i        (out_count),
-      .result_i       ('0),
-      .cap_overflow_i (out_cap_overflow),
+      .count_i        (convert_cmd ? convert_count : out_count),
+      .result_i       (dot_cmd ? vec_result : '0),
+      .cap_overflow_i (convert_cmd ? convert_cap_overflow : out_cap_overflow),
       .perf_busy_i    (busy_units),
       .rec_valid_o    (rec_valid),
       .rec_ready_i    (rec_ready),
@@ -174,9 +241,16 @@ module irz_spgemm_top #(
   );
 
   assign units_idle = rd_idle && wr_idle && meta_idle && spmv_idle && array_idle && bcache_idle &&
-                      feed_idle && accum_idle && out_idle;
-  assign flag_invalid = spmv_flag_invalid || array_flag_invalid;
-  assign flag_overflow = spmv_flag_overflow || array_flag_overflow;
+                      feed_idle && accum_idle && out_idle && convert_idle && vec_idle &&
+                      spmm_src_idle && spmm_gather_idle && spmm_out_idle;
+  assign flag_invalid = spmv_flag_invalid || array_flag_invalid || vec_flag_invalid ||
+                        spmm_flag_invalid;
+  assign flag_overflow = spmv_flag_overflow || array_flag_overflow || vec_flag_overflow ||
+                         spmm_flag_overflow;
+
+  assign spmm_cmd = irz_opcode_e'(cmd.desc.opcode) == OpSpmm;
+  assign convert_cmd = irz_opcode_e'(cmd.desc.opcode) == OpConvert;
+  assign dot_cmd = irz_opcode_e'(cmd.desc.opcode) == OpDot;
 
   // read engine
   irz_rd_engine #(
@@ -253,14 +327,14 @@ module irz_spgemm_top #(
       .idx_rd_rsp_valid_i  (rd_rsp_valid[RdMetaIdx]),
       .idx_rd_rsp_ready_o  (rd_rsp_ready[RdMetaIdx]),
       .idx_rd_rsp_i        (rd_rsp[RdMetaIdx]),
-      .spmv_row_valid_o    (spmv_row_valid),
-      .spmv_row_ready_i    (spmv_row_ready),
+      .spmv_row_valid_o    (meta_spmv_row_valid),
+      .spmv_row_ready_i    (meta_spmv_row_ready),
       .spmv_row_o          (spmv_row),
-      .spmv_idx_req_valid_i(spmv_idx_req_valid),
-      .spmv_idx_req_ready_o(spmv_idx_req_ready),
+      .spmv_idx_req_valid_i(meta_idx_req_valid),
+      .spmv_idx_req_ready_o(meta_idx_req_ready),
       .spmv_idx_req_i      (spmv_idx_req),
-      .spmv_idx_valid_o    (spmv_idx_valid),
-      .spmv_idx_ready_i    (spmv_idx_ready),
+      .spmv_idx_valid_o    (meta_idx_valid),
+      .spmv_idx_ready_i    (meta_idx_ready),
       .spmv_idx_o          (spmv_idx),
       .btab_rd_req_valid_o (rd_req_valid[RdMetaB]),
       .btab_rd_req_ready_i (rd_req_ready[RdMetaB]),
@@ -274,12 +348,12 @@ module irz_spgemm_top #(
       .bwalk_rd_rsp_valid_i(rd_rsp_valid[RdMetaBWalk]),
       .bwalk_rd_rsp_ready_o(rd_rsp_ready[RdMetaBWalk]),
       .bwalk_rd_rsp_i      (rd_rsp[RdMetaBWalk]),
-      .aload_valid_o       (aload_valid),
-      .aload_ready_i       (aload_ready),
-      .aload_o             (aload),
-      .feed_valid_o        (feed_valid),
-      .feed_ready_i        (feed_ready),
-      .feed_o              (feed),
+      .aload_valid_o       (gemm_aload_valid),
+      .aload_ready_i       (gemm_aload_ready),
+      .aload_o             (gemm_aload),
+      .feed_valid_o        (gemm_feed_valid),
+      .feed_ready_i        (gemm_feed_ready),
+      .feed_o              (gemm_feed),
       .kgrp_valid_o        (kgrp_valid),
       .kgrp_ready_i        (kgrp_ready),
       .kgrp_o              (kgrp),
@@ -304,15 +378,15 @@ module irz_spgemm_top #(
       .bcol_valid_i       (bcol_valid),
       .bcol_ready_o       (bcol_ready),
       .bcol_i             (bcol),
-      .fill_rd_req_valid_o(rd_req_valid[RdBcache3:RdBcache0]),
-      .fill_rd_req_ready_i(rd_req_ready[RdBcache3:RdBcache0]),
-      .fill_rd_req_o      (rd_req[RdBcache0:RdBcache3]),
-      .fill_rd_rsp_valid_i(rd_rsp_valid[RdBcache3:RdBcache0]),
-      .fill_rd_rsp_ready_o(rd_rsp_ready[RdBcache3:RdBcache0]),
+      .fill_rd_req_valid_o(fill_req_valid),
+      .fill_rd_req_ready_i(rd_req_ready[RdBcache3:RdBcache0] & {NumFill{!spmm_cmd}}),
+      .fill_rd_req_o      (fill_req),
+      .fill_rd_rsp_valid_i(rd_rsp_valid[RdBcache3:RdBcache0] & {NumFill{!spmm_cmd}}),
+      .fill_rd_rsp_ready_o(fill_rsp_ready),
       .fill_rd_rsp_i      (rd_rsp[RdBcache0:RdBcache3]),
-      .bblk_valid_o       (bblk_valid),
-      .bblk_ready_i       (bblk_ready),
-      .bblk_o             (bblk)
+      .bblk_valid_o       (bcache_bblk_valid),
+      .bblk_ready_i       (bcache_bblk_ready),
+      .bblk_o             (bcache_bblk)
   );
 
   // a window buffer and dispatcher
@@ -385,8 +459,8 @@ module irz_spgemm_top #(
       .cmd_i         (cmd),
       .kill_i        (kill),
       .idle_o        (out_idle),
-      .cblk_valid_i  (cblk_valid),
-      .cblk_ready_o  (cblk_ready),
+      .cblk_valid_i  (cblk_valid && !spmm_cmd),
+      .cblk_ready_o  (out_cblk_ready),
       .cblk_i        (cblk),
       .wr_valid_o    (wr_valid[WrOutAsm]),
       .wr_ready_i    (wr_ready[WrOutAsm]),
@@ -407,14 +481,14 @@ module irz_spgemm_top #(
       .idle_o             (spmv_idle),
       .flag_invalid_o     (spmv_flag_invalid),
       .flag_overflow_o    (spmv_flag_overflow),
-      .row_valid_i        (spmv_row_valid),
-      .row_ready_o        (spmv_row_ready),
+      .row_valid_i        (meta_spmv_row_valid && !spmm_cmd),
+      .row_ready_o        (spmv_row_ready_path),
       .row_i              (spmv_row),
-      .idx_req_valid_o    (spmv_idx_req_valid),
-      .idx_req_ready_i    (spmv_idx_req_ready),
-      .idx_req_o          (spmv_idx_req),
-      .idx_valid_i        (spmv_idx_valid),
-      .idx_ready_o        (spmv_idx_ready),
+      .idx_req_valid_o    (spmv_idx_req_valid_path),
+      .idx_req_ready_i    (meta_idx_req_ready && !spmm_cmd),
+      .idx_req_o          (spmv_idx_req_path),
+      .idx_valid_i        (meta_idx_valid && !spmm_cmd),
+      .idx_ready_o        (spmv_idx_ready_path),
       .idx_i              (spmv_idx),
       .a_rd_req_valid_o   (rd_req_valid[RdSpmvA3:RdSpmvA0]),
       .a_rd_req_ready_i   (rd_req_ready[RdSpmvA3:RdSpmvA0]),
@@ -428,11 +502,11 @@ module irz_spgemm_top #(
       .x_rd_rsp_valid_i   (rd_rsp_valid[RdGather1:RdGather0]),
       .x_rd_rsp_ready_o   (rd_rsp_ready[RdGather1:RdGather0]),
       .x_rd_rsp_i         (rd_rsp[RdGather0:RdGather1]),
-      .yold_rd_req_valid_o(rd_req_valid[RdYOld]),
-      .yold_rd_req_ready_i(rd_req_ready[RdYOld]),
-      .yold_rd_req_o      (rd_req[RdYOld]),
-      .yold_rd_rsp_valid_i(rd_rsp_valid[RdYOld]),
-      .yold_rd_rsp_ready_o(rd_rsp_ready[RdYOld]),
+      .yold_rd_req_valid_o(yold_req_valid),
+      .yold_rd_req_ready_i(rd_req_ready[RdYOld] && !spmm_cmd),
+      .yold_rd_req_o      (yold_req),
+      .yold_rd_rsp_valid_i(rd_rsp_valid[RdYOld] && !spmm_cmd),
+      .yold_rd_rsp_ready_o(yold_rsp_ready),
       .yold_rd_rsp_i      (rd_rsp[RdYOld]),
       .spmv_valid_o       (prod_valid),
       .spmv_ready_i       (prod_ready),
@@ -440,9 +514,9 @@ module irz_spgemm_top #(
       .spmv_sum_o         (prod_sum),
       .spmv_res_valid_i   (res_valid),
       .spmv_res_i         (res),
-      .y_wr_valid_o       (wr_valid[WrSpmvY]),
-      .y_wr_ready_i       (wr_ready[WrSpmvY]),
-      .y_wr_o             (wr_beat[WrSpmvY])
+      .y_wr_valid_o       (y_wr_valid),
+      .y_wr_ready_i       (wr_ready[WrSpmvY] && !spmm_cmd),
+      .y_wr_o             (y_wr)
   );
 
   // block multiply array
@@ -485,22 +559,179 @@ module irz_spgemm_top #(
     end
   end
 
-  // clients of units not in this build
-  for (genvar client = int'(RdConvert0); client <= int'(RdVecY); client++) begin : gen_rd_unused
-    assign rd_req_valid[client] = 1'b0;
-    assign rd_req[client] = '0;
-    assign rd_rsp_ready[client] = 1'b1;
+  // spmm routing: the spmv row issue, the dispatcher inputs, the fill channels, the drain, old c
+  // and c writes belong to spmm while an spmm command runs
+  assign meta_spmv_row_ready = spmm_cmd ? spmm_row_ready : spmv_row_ready_path;
+  assign meta_idx_req_valid = spmm_cmd ? spmm_idx_req_valid : spmv_idx_req_valid_path;
+  assign spmv_idx_req = spmm_cmd ? spmm_idx_req : spmv_idx_req_path;
+  assign meta_idx_ready = spmm_cmd ? spmm_idx_ready : spmv_idx_ready_path;
+
+  assign aload_valid = spmm_cmd ? spmm_aload_valid : gemm_aload_valid;
+  assign aload = spmm_cmd ? spmm_aload : gemm_aload;
+  assign gemm_aload_ready = aload_ready && !spmm_cmd;
+  assign feed_valid = spmm_cmd ? spmm_feed_valid : gemm_feed_valid;
+  assign feed = spmm_cmd ? spmm_feed : gemm_feed;
+  assign gemm_feed_ready = feed_ready && !spmm_cmd;
+  assign bblk_valid = spmm_cmd ? spmm_bblk_valid : bcache_bblk_valid;
+  assign bblk = spmm_cmd ? spmm_bblk : bcache_bblk;
+  assign bcache_bblk_ready = bblk_ready && !spmm_cmd;
+  assign cblk_ready = spmm_cmd ? spmm_cblk_ready : out_cblk_ready;
+
+  for (genvar fill = 0; fill < NumFill; fill++) begin : gen_fill_route
+    assign rd_req_valid[int'(RdBcache0)+fill] = spmm_cmd ? gather_req_valid[fill] :
+                                                           fill_req_valid[fill];
+    assign rd_req[int'(RdBcache0)+fill] = spmm_cmd ? gather_req[fill] : fill_req[fill];
+    assign rd_rsp_ready[int'(RdBcache0)+fill] = spmm_cmd ? gather_rsp_ready[fill] :
+                                                           fill_rsp_ready[fill];
   end
 
-  for (genvar client = int'(WrConvert0); client < NumWrClients; client++) begin : gen_wr_unused
-    assign wr_valid[client] = 1'b0;
-    assign wr_beat[client] = '0;
-  end
+  assign rd_req_valid[RdYOld] = spmm_cmd ? cold_req_valid : yold_req_valid;
+  assign rd_req[RdYOld] = spmm_cmd ? cold_req : yold_req;
+  assign rd_rsp_ready[RdYOld] = spmm_cmd ? cold_rsp_ready : yold_rsp_ready;
+  assign wr_valid[WrSpmvY] = spmm_cmd ? c_wr_valid : y_wr_valid;
+  assign wr_beat[WrSpmvY] = spmm_cmd ? c_wr : y_wr;
+
+  // spmm window source
+  irz_spmm_src #(
+      .Cfg(Cfg)
+  ) u_spmm_src (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .cmd_start_i    (cmd_start),
+      .cmd_i          (cmd),
+      .kill_i         (kill),
+      .idle_o         (spmm_src_idle),
+      .row_valid_i    (meta_spmv_row_valid && spmm_cmd),
+      .row_ready_o    (spmm_row_ready),
+      .row_i          (spmv_row),
+      .idx_req_valid_o(spmm_idx_req_valid),
+      .idx_req_ready_i(meta_idx_req_ready && spmm_cmd),
+      .idx_req_o      (spmm_idx_req),
+      .idx_valid_i    (meta_idx_valid && spmm_cmd),
+      .idx_ready_o    (spmm_idx_ready),
+      .idx_i          (spmv_idx),
+      .aload_valid_o  (spmm_aload_valid),
+      .aload_ready_i  (aload_ready && spmm_cmd),
+      .aload_o        (spmm_aload),
+      .feed_valid_o   (spmm_feed_valid),
+      .feed_ready_i   (feed_ready && spmm_cmd),
+      .feed_o         (spmm_feed),
+      .breq_valid_o   (breq_valid),
+      .breq_ready_i   (breq_ready),
+      .breq_o         (breq)
+  );
+
+  // spmm dense b gather
+  irz_spmm_gather #(
+      .Cfg(Cfg)
+  ) u_spmm_gather (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .cmd_start_i   (cmd_start),
+      .cmd_i         (cmd),
+      .kill_i        (kill),
+      .idle_o        (spmm_gather_idle),
+      .breq_valid_i  (breq_valid),
+      .breq_ready_o  (breq_ready),
+      .breq_i        (breq),
+      .rd_req_valid_o(gather_req_valid),
+      .rd_req_ready_i(rd_req_ready[RdBcache3:RdBcache0] & {NumFill{spmm_cmd}}),
+      .rd_req_o      (gather_req),
+      .rd_rsp_valid_i(rd_rsp_valid[RdBcache3:RdBcache0] & {NumFill{spmm_cmd}}),
+      .rd_rsp_ready_o(gather_rsp_ready),
+      .rd_rsp_i      (rd_rsp[RdBcache0:RdBcache3]),
+      .bblk_valid_o  (spmm_bblk_valid),
+      .bblk_ready_i  (bblk_ready && spmm_cmd),
+      .bblk_o        (spmm_bblk)
+  );
+
+  // spmm scaling and dense c writes
+  irz_spmm_out #(
+      .Cfg(Cfg)
+  ) u_spmm_out (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .cmd_start_i    (cmd_start),
+      .cmd_i          (cmd),
+      .kill_i         (kill),
+      .idle_o         (spmm_out_idle),
+      .flag_invalid_o (spmm_flag_invalid),
+      .flag_overflow_o(spmm_flag_overflow),
+      .cblk_valid_i   (cblk_valid && spmm_cmd),
+      .cblk_ready_o   (spmm_cblk_ready),
+      .cblk_i         (cblk),
+      .rd_req_valid_o (cold_req_valid),
+      .rd_req_ready_i (rd_req_ready[RdYOld] && spmm_cmd),
+      .rd_req_o       (cold_req),
+      .rd_rsp_valid_i (rd_rsp_valid[RdYOld] && spmm_cmd),
+      .rd_rsp_ready_o (cold_rsp_ready),
+      .rd_rsp_i       (rd_rsp[RdYOld]),
+      .wr_valid_o     (c_wr_valid),
+      .wr_ready_i     (wr_ready[WrSpmvY] && spmm_cmd),
+      .wr_o           (c_wr)
+  );
+
+  // format converter
+  irz_convert #(
+      .Cfg(Cfg)
+  ) u_convert (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .cmd_start_i   (cmd_start),
+      .cmd_i         (cmd),
+      .kill_i        (kill),
+      .idle_o        (convert_idle),
+      .err_valid_o   (err_valid[ErrConvert]),
+      .err_o         (err[ErrConvert]),
+      .rd_req_valid_o(rd_req_valid[RdConvert1:RdConvert0]),
+      .rd_req_ready_i(rd_req_ready[RdConvert1:RdConvert0]),
+      .rd_req_o      (rd_req[RdConvert0:RdConvert1]),
+      .rd_rsp_valid_i(rd_rsp_valid[RdConvert1:RdConvert0]),
+      .rd_rsp_ready_o(rd_rsp_ready[RdConvert1:RdConvert0]),
+      .rd_rsp_i      (rd_rsp[RdConvert0:RdConvert1]),
+      .wr_valid_o    (wr_valid[WrConvert1:WrConvert0]),
+      .wr_ready_i    (wr_ready[WrConvert1:WrConvert0]),
+      .wr_o          (wr_beat[WrConvert0:WrConvert1]),
+      .count_o       (convert_count),
+      .cap_overflow_o(convert_cap_overflow)
+  );
+
+  // vector unit
+  irz_vec_unit #(
+      .Cfg(Cfg)
+  ) u_vec_unit (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .cmd_start_i    (cmd_start),
+      .cmd_i          (cmd),
+      .kill_i         (kill),
+      .idle_o         (vec_idle),
+      .flag_invalid_o (vec_flag_invalid),
+      .flag_overflow_o(vec_flag_overflow),
+      .rd_req_valid_o (rd_req_valid[RdVecY:RdVecX]),
+      .rd_req_ready_i (rd_req_ready[RdVecY:RdVecX]),
+      .rd_req_o       (rd_req[RdVecX:RdVecY]),
+      .rd_rsp_valid_i (rd_rsp_valid[RdVecY:RdVecX]),
+      .rd_rsp_ready_o (rd_rsp_ready[RdVecY:RdVecX]),
+      .rd_rsp_i       (rd_rsp[RdVecX:RdVecY]),
+      .wr_valid_o     (wr_valid[WrVec]),
+      .wr_ready_i     (wr_ready[WrVec]),
+      .wr_o           (wr_beat[WrVec]),
+      .result_o       (vec_result)
+  );
 
 `ifndef SYNTHESIS
   a_no_start_while_busy :
   assert property (@(posedge clk_i) disable iff (!rst_n) cmd_start |-> units_idle)
   else $error("command started while a unit was busy");
+
+  a_shared_links_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      !(spmm_cmd ? (fill_req_valid != '0 || yold_req_valid || y_wr_valid || gemm_aload_valid ||
+                    gemm_feed_valid || bcache_bblk_valid || spmv_idx_req_valid_path)
+                 : (gather_req_valid != '0 || cold_req_valid || c_wr_valid || spmm_aload_valid ||
+                    spmm_feed_valid || spmm_bblk_valid || spmm_idx_req_valid)))
+  else $error("a unit drove a shared link outside its own command");
 
   a_kill_not_at_start :
   assert property (@(posedge clk_i) disable iff (!rst_n) cmd_start |-> !kill)
