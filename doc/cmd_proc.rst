@@ -73,8 +73,9 @@ Ports
      - in
      - B response of a record, in issue order
 
-Parameters are ``Cfg``, the APB types, ``NumErrSources`` (4) and ``OpcodeMask``, in which bit n
-set means that opcode n is present in the build. The register map fixes 16 queues of 8 slots, and
+Parameters are ``Cfg``, the APB types, ``NumErrSources`` (4 at the top) and ``OpcodeMask``, in
+which bit n set means that opcode n is accepted. The top keeps the default, which accepts opcodes 1
+to 7, and the unit testbench clears bits to test the check. The register map fixes 16 queues of 8 slots, and
 elaboration stops if ``Cfg`` asks for other numbers.
 
 Descriptor RAM
