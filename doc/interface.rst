@@ -866,6 +866,10 @@ dimension ldb) and a dense m x n matrix C (output type, leading dimension ldc). 
 chain over row i of A with b = B(kcol, j). Exactly the elements with i below m and j below n are
 written. Bytes between rows (ldc above n) are unchanged.
 
+Only rows of B that A's stored blocks reference and that lie below k are read, and of each such row
+only the beats that hold an element of columns below n. A read error elsewhere in B's address range
+can therefore never be reported.
+
 SPGEMM
 ~~~~~~
 

@@ -168,6 +168,21 @@ def perf_report(root, test, log_path):
     for line in lines:
         figure = line.split()[1]
         fields = perf_fields(line)
+        if "rate" in fields:
+            # a rate per cycle (perf_rate) is compared as it stands, and one without a target
+            # is reported only
+            rate = float(fields["rate"])
+            others = " ".join("%s=%s" % (key, value) for key, value in fields.items()
+                              if key not in ("rate", "target"))
+            if "target" not in fields:
+                print("INFO        %-40s %.3f per cycle (no requirement)  %s" % (figure, rate, others))
+                continue
+            required = float(fields["target"])
+            verdict = "MET " if rate >= required else "MISS"
+            met = met and rate >= required
+            print("%s        %-40s %.3f per cycle (requirement >= %g)  %s" %
+                  (verdict, figure, rate, required, others))
+            continue
         required = perf_requirement(root, plusargs, figure, fields)
         others = " ".join("%s=%s" % (key, value) for key, value in fields.items()
                           if key not in ("ratio", "target"))

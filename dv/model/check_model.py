@@ -399,6 +399,24 @@ def check_case_files(folder):
     report("case files replay (%d cases)" % len(makers), not bad, "; ".join(bad[:3]))
 
 
+def check_command_files(folder):
+    # a replay of the written files through the model gives the records and memory expected;
+    # cases that kill a running command do not replay
+    import gen_future
+    import irz_replay
+    bad, count = [], 0
+    for group in gen_future.COMMAND_GROUPS:
+        for maker in gen_future.group_cases(group):
+            case = maker()
+            if not hasattr(case, "records") or "abort" in case.name:
+                continue
+            count += 1
+            problems = irz_replay.compare(case.write(folder), ALL_OPCODES)
+            if problems:
+                bad.append("%s: %s" % (case.name, problems[0]))
+    report("command case files replay (%d cases)" % count, not bad, "; ".join(bad[:3]))
+
+
 def main():
     rng = np.random.default_rng(2024)
     check_hand()
@@ -412,6 +430,7 @@ def main():
         check_convert(rng, dtype, 14, 19)
     check_errors()
     check_case_files(sys.argv[1] if len(sys.argv) > 1 else "build/model/cases")
+    check_command_files(sys.argv[1] if len(sys.argv) > 1 else "build/model/cases")
     if failures:
         print("FAIL %d checks: %s" % (len(failures), ", ".join(failures)))
         sys.exit(1)

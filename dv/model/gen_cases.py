@@ -803,7 +803,9 @@ def main():
     if args.perf or args.lists:
         makers.append(case_perf)
         perf.append(gen_future.case_spgemm_perf)
+        perf += gen_future.command_perf_cases()
     makers += list(gen_future.spgemm_cases())
+    makers += list(gen_future.landed_cases())
     future = []
     if args.future or args.lists:
         future = list(gen_future.future_cases())

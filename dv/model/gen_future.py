@@ -865,19 +865,60 @@ def case_spmm(dtype, m, k, ncols, ldc, seed, beta_zero=False):
     return single(case, desc)
 
 
-def future_cases():
+# commands present at the top, whose cases join every test run; the others are written only
+# with --future
+LANDED = frozenset({CONVERT, DOT, AXPY, SPMM})
+
+COMMAND_GROUPS = {"convert": {CONVERT}, "vector": {DOT, AXPY}, "spmm": {SPMM}}
+
+
+def first_cases(group):
     for dtype in TYPES:
-        yield lambda dtype=dtype: case_convert_to_bcsr(dtype, 23, 19, 1200 + dtype)
-        yield lambda dtype=dtype: case_convert_to_csr(dtype, 23, 19, 1210 + dtype)
-        yield lambda dtype=dtype: case_dot(dtype, 1000, 1300 + dtype)
-        yield lambda dtype=dtype: case_dot(dtype, 5, 1310 + dtype, same_array=True)
-        yield lambda dtype=dtype: case_dot(dtype, 1, 1320 + dtype)
-        yield lambda dtype=dtype: case_axpy(dtype, 1000, 1400 + dtype)
-        yield lambda dtype=dtype: case_axpy(dtype, 5, 1410 + dtype)
-        yield lambda dtype=dtype: case_spmm(dtype, 9, 13, 130, 130, 1500 + dtype)
-        yield lambda dtype=dtype: case_spmm(dtype, 9, 13, 130, 137, 1510 + dtype)
-    yield lambda: case_convert_to_bcsr(FP32, 30, 30, 1220, cap_short=True)
-    yield lambda: case_convert_to_csr(BF16, 30, 30, 1221, cap_short=True)
-    yield lambda: case_dot(FP32, 64, 1330, special=True)
-    yield lambda: case_axpy(FP64, 64, 1430, special=True)
-    yield lambda: case_spmm(FP32, 6, 7, 130, 131, 1520, beta_zero=True)
+        if group == "convert":
+            yield lambda dtype=dtype: case_convert_to_bcsr(dtype, 23, 19, 1200 + dtype)
+            yield lambda dtype=dtype: case_convert_to_csr(dtype, 23, 19, 1210 + dtype)
+        elif group == "vector":
+            yield lambda dtype=dtype: case_dot(dtype, 1000, 1300 + dtype)
+            yield lambda dtype=dtype: case_dot(dtype, 5, 1310 + dtype, same_array=True)
+            yield lambda dtype=dtype: case_dot(dtype, 1, 1320 + dtype)
+            yield lambda dtype=dtype: case_axpy(dtype, 1000, 1400 + dtype)
+            yield lambda dtype=dtype: case_axpy(dtype, 5, 1410 + dtype)
+        else:
+            yield lambda dtype=dtype: case_spmm(dtype, 9, 13, 130, 130, 1500 + dtype)
+            yield lambda dtype=dtype: case_spmm(dtype, 9, 13, 130, 137, 1510 + dtype)
+    if group == "convert":
+        yield lambda: case_convert_to_bcsr(FP32, 30, 30, 1220, cap_short=True)
+        yield lambda: case_convert_to_csr(BF16, 30, 30, 1221, cap_short=True)
+    elif group == "vector":
+        yield lambda: case_dot(FP32, 64, 1330, special=True)
+        yield lambda: case_axpy(FP64, 64, 1430, special=True)
+    else:
+        yield lambda: case_spmm(FP32, 6, 7, 130, 131, 1520, beta_zero=True)
+
+
+def group_cases(group):
+    import gen_commands
+    yield from first_cases(group)
+    yield from {"convert": gen_commands.convert_cases, "vector": gen_commands.vector_cases,
+                "spmm": gen_commands.spmm_cases}[group]()
+
+
+def landed(group):
+    return COMMAND_GROUPS[group] <= LANDED
+
+
+def future_cases():
+    for group in COMMAND_GROUPS:
+        if not landed(group):
+            yield from group_cases(group)
+
+
+def landed_cases():
+    for group in COMMAND_GROUPS:
+        if landed(group):
+            yield from group_cases(group)
+
+
+def command_perf_cases():
+    import gen_commands
+    return list(gen_commands.perf_cases())

@@ -3,7 +3,7 @@ import os
 import numpy as np
 
 from irz_memory import BEAT, Memory, beats_of
-from irz_model import (ABORTED, BAD_COLIDX, BAD_ROWPTR, BOUNDS, DEFAULT_BUILD, DOT, READ_ERROR,
+from irz_model import (ABORTED, BAD_COLIDX, BAD_ROWPTR, BOUNDS, DEFAULT_BUILD, READ_ERROR,
                        WRITE_ERROR, CommandQueues, Engine, Outcome, descriptor_faults,
                        output_regions)
 
@@ -157,8 +157,6 @@ class Case:
                 masks[1] &= ~(3 << 24)
             if status in (READ_ERROR, WRITE_ERROR, BOUNDS):
                 masks[6] &= ~0xC0
-            if status in UNDEFINED_OUTPUT and done.desc.opcode == DOT:
-                masks[4] = masks[5] = 0
         if status in UNDEFINED_OUTPUT:
             self.undefined += output_regions(done.desc)
         self.records.setdefault(done.queue, []).append((done.words, masks))

@@ -445,6 +445,24 @@ module irz_tb_host (
           perf_missed = $sformatf("perf %s: busy %0.3f below target %0d%%", t[1], ratio, dec(t[2]));
         end
       end
+      "perf_rate": begin
+        longint unsigned cycles;
+        longint unsigned count = longint'(dec(t[2]));
+        real rate;
+        bus_get(1'b1);
+        read_count(RegPerfCyclesLo, RegPerfCyclesHi, cycles);
+        bus_put();
+        rate = (cycles == 0) ? 0.0 : real'(count) / real'(cycles);
+        if (t.size() > 3) begin
+          $display("PERF %s cycles=%0d count=%0d rate=%0.3f target=%s", t[1], cycles, count, rate,
+                   t[3]);
+          if (rate < t[3].atoreal()) begin
+            perf_missed = $sformatf("perf %s: %0.3f per cycle below %s", t[1], rate, t[3]);
+          end
+        end else begin
+          $display("PERF %s cycles=%0d count=%0d rate=%0.3f", t[1], cycles, count, rate);
+        end
+      end
       "irq_expect": begin
         if (irq_i != 1'(dec(t[1]))) fail($sformatf("irq_o is %0d", irq_i));
       end
