@@ -25,6 +25,12 @@ module spmm_out_tb;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // cycle watchdog, far above the longest case
+  localparam longint WatchdogCycles = 2_000_000;
+  always @(posedge clk) begin
+    if (cycle > WatchdogCycles) $fatal(1, "tb: watchdog after %0d cycles", cycle);
+  end
+
   // dut
   logic cmd_start;
   irz_cmd_t cmd;
