@@ -94,9 +94,12 @@ earlier k-group were taken would stop both streams once the lookahead is full.
 Tag check
 ---------
 
-The directory is kept in flops. Each line has valid and filled bits, a tag (relative line bits above
-the set index), a key, and a 6-bit pin count. Each set has an 8 by 8 recency matrix. The set index is
-the low bits of the relative line, so consecutive lines of a row go to consecutive sets.
+Each line has valid and filled bits, a tag (relative line bits above the set index), a key, and a
+6-bit pin count. Each set has an 8 by 8 recency matrix. The valid and filled bits, the pin counts and
+the recency matrices are flops, because a command start clears them. The tag and key of a line are
+one 42-bit word of a 1R1W RAM per way (``irz_ram_1r1w``, one word per set). A hit rewrites its tag
+together with the new key. The set index is the low bits of the relative line, so consecutive lines
+of a row go to consecutive sets.
 
 The check is a three-stage pipeline:
 
@@ -106,10 +109,11 @@ The check is a three-stage pipeline:
    * - Stage
      - Work
    * - read
-     - the line's set is read, tags compared, keys and recency of the set registered
+     - the tag RAMs of the line's set are read, its valid bits and recency registered
    * - next use
-     - each way's key is compared with the keys of the lookahead queue, and the distance of the first
-       match from the queue head is registered (``Cfg.Lookahead`` when there is none)
+     - tags are compared, and each way's key is compared with the keys of the lookahead queue, and the
+       distance of the first match from the queue head is registered (``Cfg.Lookahead`` when there is
+       none)
    * - decision
      - hit, or victim choice and fill, pin count update, tag and key write, recency update
 

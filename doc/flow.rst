@@ -198,8 +198,9 @@ Synthesis
 ---------
 
 ``make synth TOP=<module>`` runs the synthesis step of the OpenROAD flow for one module of a shipped
-build, with ``syn/config.mk`` and the constraints of ``syn/constraint.sdc``. ``PARAMS="Name value"``
-overrides top-level parameters. The flow reads the RTL with slang and ``SYNTH_ARGS = -noabc``, and
+build, with ``syn/config.mk`` and the constraints of ``syn/constraint.sdc``. The module is read with
+its own list ``rtl/<area>/<module>.f``, or else with the list that names its file.
+``PARAMS="Name value"`` overrides top-level parameters. The flow reads the RTL with slang and ``SYNTH_ARGS = -noabc``, and
 defines ``IRZ_MACROS``, so the RAM wrappers map to macros. The run is a timing estimate taken before
 placement, without wire parasitics or clock tree, so that long paths are found while the RTL can
 still change.
@@ -234,11 +235,16 @@ statistics, macros included.
 RAM macros
 ~~~~~~~~~~
 
-With ``IRZ_MACROS`` defined, ``irz_ram_sp`` and ``irz_ram_1r1w`` build each RAM from the first
-macro in the tables below whose width and depth divide the RAM's own. Words are spread over macros
-side by side, and address bits above the macro's depth select a bank. A shape that no macro tiles is
-built from flops, and the wrapper reports it with ``$info`` in simulation and lint. Synthesis
-refuses flop memories over 4,096 bits, so such a shape fails ``make synth``.
+With ``IRZ_MACROS`` defined, ``irz_ram_sp`` and ``irz_ram_1r1w`` build every RAM of more than 4,096
+bits from macros. Smaller RAMs are built from flops, because they would fill only a small part of a
+macro, and synthesis accepts flop memories up to that size. Each wrapper takes the macro of its table
+below whose tiling has the least total area, the earlier macro on a tie.
+
+The width is padded up to a multiple of the macro width and the depth up to a multiple of the macro
+depth. Words are spread over macros side by side, and padding columns are written with zeros. Address
+bits above the macro depth select a bank. The read data of the banks is multiplexed by the bank
+address registered with the read, so the read latency stays one cycle. For example, a 1R1W RAM of
+512 x 126 bits takes eight ``fakeregfile_128x64`` macros in four banks of two.
 
 .. list-table:: irz_ram_sp
    :header-rows: 1
@@ -246,18 +252,19 @@ refuses flop memories over 4,096 bits, so such a shape fails ``make synth``.
    * - Macro
      - Words
      - Bits
+     - Area (um2)
    * - ``fakeram7_256x256``
      - 256
      - 256
-   * - ``fakeram7_64x256``
-     - 64
-     - 256
+     - 2,752
    * - ``fakeram7_128x64``
      - 128
      - 64
+     - 344
    * - ``fakeram7_256x32``
      - 256
      - 32
+     - 344
 
 .. list-table:: irz_ram_1r1w
    :header-rows: 1
@@ -265,15 +272,21 @@ refuses flop memories over 4,096 bits, so such a shape fails ``make synth``.
    * - Macro
      - Words
      - Bits
+     - Area (um2)
    * - ``fakeregfile_128x64``
      - 128
      - 64
+     - 275
    * - ``fakeregfile_64x64``
      - 64
      - 64
+     - 229
    * - ``fakeregfile_32x46``
      - 32
      - 46
+     - 82
+
+Flop arrays outside the wrappers are subject to the same 4,096-bit limit.
 
 Block array
 ~~~~~~~~~~~
@@ -292,7 +305,9 @@ module of the array once, from the bottom up, with ``syn/arith/config.mk``.
    to the addend of the next k-stage, and the result multiplexers are therefore timed from flop to
    flop through the lane pins, while the paths inside a lane are timed in step 1.
 4. The block unit netlist is turned into a model in the same way, and the array is synthesized with
-   the block unit as a black box and timed with that model.
+   the block unit as a black box and timed with that model. The array is mapped flat with the area
+   script of ABC, because hierarchical mapping needs an area estimate that a black box does not
+   have.
 
 Each level reports its own cells and area, without the black boxes. Yosys keeps parameter lists on
 black-box instances, which OpenSTA does not read, so ``syn/arith/sta.sh`` strips them from a copy of
@@ -318,31 +333,41 @@ macros included.
      - 86,233
      - 16,135
      - +1,384.0
+   * - irz_rd_engine
+     - ``make synth TOP=irz_rd_engine``
+     - 705,861
+     - 119,807
+     - +336.2
    * - irz_wr_engine
      - ``make synth TOP=irz_wr_engine``
      - 54,097
      - 9,767
      - +956.3
-   * - irz_accum
-     - ``make synth TOP=irz_accum``
-     - 163,805
-     - 90,638
-     - +757.4
-   * - irz_rd_engine
-     - ``make synth TOP=irz_rd_engine``
-     - 730,914
-     - 122,759
-     - not measured
-   * - irz_out_asm
-     - ``make synth TOP=irz_out_asm``
-     - 44,419
-     - 6,705
-     - +1,383.7
+   * - irz_meta_fetch
+     - ``make synth TOP=irz_meta_fetch``
+     - 341,580
+     - 72,929
+     - +475.9
+   * - irz_bcache
+     - ``make synth TOP=irz_bcache``
+     - 295,084
+     - 126,454
+     - +199.2
    * - irz_gemm_feed
      - ``make synth TOP=irz_gemm_feed``
      - 109,655
      - 38,091
      - +1,222.2
+   * - irz_accum
+     - ``make synth TOP=irz_accum``
+     - 163,805
+     - 90,638
+     - +757.4
+   * - irz_out_asm
+     - ``make synth TOP=irz_out_asm``
+     - 44,419
+     - 6,705
+     - +1,383.7
    * - irz_fma_fp32
      - ``make synth TOP=irz_block_array``
      - 10,096
@@ -368,18 +393,25 @@ The write engine and the accumulator were mapped flat with the speed script, bef
 above were adopted, and the lanes and the block unit are mapped that way by ``syn/arith/config.mk``.
 The output assembler and the A feed were run with ``SYNTH_MEMORY_MAX_BITS=8192``, because a
 four-entry register array in each (4 x 1,089 bits in the value FIFO, 4 x 1,068 bits of held jobs in
-the dispatcher) is over the flow's 4,096-bit limit for inferred memories. The
-read engine's netlist was built, but its slack report was not completed. In the block unit the
-worst path runs from the ``prod_i`` input through the FP64 operand selection to a lane's ``b_i``.
-Between lanes the worst cascade path has +1,194.8 ps (FP32) and +1,262.5 ps (FP64), and the worst
-path to ``res_o`` has +1,834.8 ps. A whole block unit holds about 1,351,000 cells and 164,500 um2.
+the dispatcher) is over the flow's 4,096-bit limit for inferred memories. The accumulator figures
+were taken before its SPMM drain was added.
 
-The units above, with four block units, sum to about 6,595,000 cells and 942,000 um2. The metadata
-fetcher, the SpMV path, the B cache and the array level of the block array are not in that sum. The
-metadata fetcher stops at the memory check, because seven RAMs of the SpGEMM row scan have shapes
-that no regfile macro tiles (for example 512 x 126 and 1,024 x 31 bits). The B cache stops at the
-same check, because its tag and key arrays (1,024 x 26 and 1,024 x 16 bits) are built from flops.
-The SpMV path and the array level were not synthesized.
+In the read engine the worst path runs from ``kill_i`` through the arbiter of a return bank to the
+discard flags of the ID table. The quota counters take the client of a returned ID from the bank's
+grant, because a lookup of the owner table by the returned ID did not fit in the cycle. In the
+metadata fetcher the worst path ends at an address pin of the k-merge payload RAM, whose net drives
+the address pins of many regfile macros and is not buffered before placement. In the B cache the
+worst path is combinational from ``cmd_start_i`` to ``fill_rd_rsp_ready_o``, and the path from the
+tag RAMs through the next-use search to the decision stage has +1,357.1 ps.
+
+In the block unit the worst path runs from the ``prod_i`` input through the FP64 operand selection
+to a lane's ``b_i``. Between lanes the worst cascade path has +1,194.8 ps (FP32) and +1,262.5 ps
+(FP64), and the worst path to ``res_o`` has +1,834.8 ps. A whole block unit holds about 1,351,000
+cells and 164,500 um2.
+
+The units above, with four block units, sum to about 7,206,000 cells and 1,138,500 um2. The SpMV
+path, the array level of the block array and the units for CONVERT, DOT, AXPY and SPMM are not in
+that sum, because their runs were not completed.
 
 Continuous integration
 ----------------------

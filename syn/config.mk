@@ -20,7 +20,7 @@ export SYNTH_HIERARCHICAL = 1
 export ABC_AREA = 1
 
 # macros used by the ram wrappers
-IRZ_MACRO_NAMES = fakeram7_256x256 fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 \
+IRZ_MACRO_NAMES = fakeram7_256x256 fakeram7_128x64 fakeram7_256x32 \
                   fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 export ADDITIONAL_LEFS = $(foreach m,$(IRZ_MACRO_NAMES),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(IRZ_MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)

@@ -19,29 +19,75 @@ module irz_ram_sp #(
   end
 
 `ifdef IRZ_MACROS
-  // fakeram7 tiles, widest and deepest first
-  localparam int unsigned MacroKind =
-      ((Width % 256 == 0) && (Depth % 256 == 0)) ? 1 :
-      ((Width % 256 == 0) && (Depth % 64 == 0)) ? 2 :
-      ((Width % 64 == 0) && (Depth % 128 == 0)) ? 3 :
-      ((Width % 32 == 0) && (Depth % 256 == 0)) ? 4 : 0;
-  localparam int unsigned MacroWidth =
-      (MacroKind == 1 || MacroKind == 2) ? 256 : (MacroKind == 3) ? 64 : 32;
-  localparam int unsigned MacroDepth =
-      (MacroKind == 1 || MacroKind == 4) ? 256 : (MacroKind == 2) ? 64 : 128;
+  // fakeram7 macros, area in um2
+  typedef enum int unsigned {
+    Macro256x256,
+    Macro128x64,
+    Macro256x32,
+    NumMacros
+  } macro_e;
+
+  function automatic int unsigned macro_depth(macro_e macro);
+    case (macro)
+      Macro256x256: return 256;
+      Macro128x64:  return 128;
+      default:      return 256;
+    endcase
+  endfunction
+
+  function automatic int unsigned macro_width(macro_e macro);
+    case (macro)
+      Macro256x256: return 256;
+      Macro128x64:  return 64;
+      default:      return 32;
+    endcase
+  endfunction
+
+  function automatic int unsigned macro_area(macro_e macro);
+    case (macro)
+      Macro256x256: return 2752;
+      Macro128x64:  return 344;
+      default:      return 344;
+    endcase
+  endfunction
+
+  function automatic int unsigned tiling_area(macro_e macro);
+    int unsigned slices;
+    int unsigned banks;
+    slices = (Width + macro_width(macro) - 1) / macro_width(macro);
+    banks  = (Depth + macro_depth(macro) - 1) / macro_depth(macro);
+    return slices * banks * macro_area(macro);
+  endfunction
+
+  // least area, the earlier macro on a tie
+  function automatic macro_e cheapest_macro();
+    macro_e best;
+    best = Macro256x256;
+    for (int unsigned m = 1; m < NumMacros; m++) begin
+      if (tiling_area(macro_e'(m)) < tiling_area(best)) begin
+        best = macro_e'(m);
+      end
+    end
+    return best;
+  endfunction
+
+  localparam macro_e Macro = cheapest_macro();
+  localparam int unsigned MacroDepth = macro_depth(Macro);
+  localparam int unsigned MacroWidth = macro_width(Macro);
   localparam int unsigned MacroAddrW = $clog2(MacroDepth);
-  localparam int unsigned Banks = Depth / MacroDepth;
-  localparam int unsigned Slices = Width / MacroWidth;
+  localparam int unsigned Banks = (Depth + MacroDepth - 1) / MacroDepth;
+  localparam int unsigned Slices = (Width + MacroWidth - 1) / MacroWidth;
+  localparam int unsigned PadWidth = Slices * MacroWidth;
   localparam int unsigned BankW = (Banks > 1) ? $clog2(Banks) : 1;
 
-  if (MacroKind == 0) begin : gen_flops
-`ifndef SYNTHESIS
-    // yosys-slang stops at elaboration tasks, so the note is only seen in simulation and lint
-    $info(
-        "irz_ram_sp: %0d x %0d bits has no fakeram7 tiling and is built from flops", Depth, Width
-    );
+  // arrays of up to FlopBits stay in flops, where a macro would be mostly empty
+  localparam int unsigned FlopBits = 4096;
+  localparam bit UseMacros = (Width * Depth > FlopBits);
+`else
+  localparam bit UseMacros = 1'b0;
 `endif
 
+  if (!UseMacros) begin : gen_flops
     logic [Width-1:0] storage_q[Depth];
 
     always_ff @(posedge clk_i) begin
@@ -54,84 +100,85 @@ module irz_ram_sp #(
       end
     end
   end else begin : gen_macros
-    logic [Banks-1:0][Width-1:0] bank_rdata;
+`ifdef IRZ_MACROS
+    logic [PadWidth-1:0] wdata_padded;
+    logic [MacroAddrW-1:0] macro_addr;
     logic [BankW-1:0] bank_sel;
-    logic [BankW-1:0] read_bank_q;
+    // verilator lint_off UNUSEDSIGNAL
+    logic [2**BankW-1:0][PadWidth-1:0] bank_rdata;
+    logic [PadWidth-1:0] read_word;
+    // verilator lint_on UNUSEDSIGNAL
+
+    // padding columns are written with zeros and never read
+    assign wdata_padded = PadWidth'(wdata_i);
 
     if (Banks > 1) begin : gen_bank_sel
-      assign bank_sel = addr_i[AddrW-1:MacroAddrW];
+      assign bank_sel   = addr_i[AddrW-1:MacroAddrW];
+      assign macro_addr = addr_i[MacroAddrW-1:0];
     end else begin : gen_one_bank
-      assign bank_sel = '0;
+      assign bank_sel   = '0;
+      assign macro_addr = MacroAddrW'(addr_i);
     end
 
-    for (genvar b = 0; b < Banks; b++) begin : gen_bank
-      logic bank_ce;
+    for (genvar b = 0; b < 2 ** BankW; b++) begin : gen_bank
+      if (b < Banks) begin : gen_used
+        logic bank_ce;
 
-      assign bank_ce = req_i && (bank_sel == BankW'(b));
+        assign bank_ce = req_i && (bank_sel == BankW'(b));
 
-      for (genvar s = 0; s < Slices; s++) begin : gen_slice
-        if (MacroKind == 1) begin : gen_256x256
-          fakeram7_256x256 u_macro (
-              .clk    (clk_i),
-              .ce_in  (bank_ce),
-              .we_in  (we_i),
-              .addr_in(addr_i[MacroAddrW-1:0]),
-              .wd_in  (wdata_i[s*MacroWidth+:MacroWidth]),
-              .rd_out (bank_rdata[b][s*MacroWidth+:MacroWidth])
-          );
-        end else if (MacroKind == 2) begin : gen_64x256
-          fakeram7_64x256 u_macro (
-              .clk    (clk_i),
-              .ce_in  (bank_ce),
-              .we_in  (we_i),
-              .addr_in(addr_i[MacroAddrW-1:0]),
-              .wd_in  (wdata_i[s*MacroWidth+:MacroWidth]),
-              .rd_out (bank_rdata[b][s*MacroWidth+:MacroWidth])
-          );
-        end else if (MacroKind == 3) begin : gen_128x64
-          fakeram7_128x64 u_macro (
-              .clk    (clk_i),
-              .ce_in  (bank_ce),
-              .we_in  (we_i),
-              .addr_in(addr_i[MacroAddrW-1:0]),
-              .wd_in  (wdata_i[s*MacroWidth+:MacroWidth]),
-              .rd_out (bank_rdata[b][s*MacroWidth+:MacroWidth])
-          );
-        end else begin : gen_256x32
-          fakeram7_256x32 u_macro (
-              .clk    (clk_i),
-              .ce_in  (bank_ce),
-              .we_in  (we_i),
-              .addr_in(addr_i[MacroAddrW-1:0]),
-              .wd_in  (wdata_i[s*MacroWidth+:MacroWidth]),
-              .rd_out (bank_rdata[b][s*MacroWidth+:MacroWidth])
-          );
+        for (genvar s = 0; s < Slices; s++) begin : gen_slice
+          if (Macro == Macro256x256) begin : gen_256x256
+            fakeram7_256x256 u_macro (
+                .clk    (clk_i),
+                .ce_in  (bank_ce),
+                .we_in  (we_i),
+                .addr_in(macro_addr),
+                .wd_in  (wdata_padded[s*MacroWidth+:MacroWidth]),
+                .rd_out (bank_rdata[b][s*MacroWidth+:MacroWidth])
+            );
+          end else if (Macro == Macro128x64) begin : gen_128x64
+            fakeram7_128x64 u_macro (
+                .clk    (clk_i),
+                .ce_in  (bank_ce),
+                .we_in  (we_i),
+                .addr_in(macro_addr),
+                .wd_in  (wdata_padded[s*MacroWidth+:MacroWidth]),
+                .rd_out (bank_rdata[b][s*MacroWidth+:MacroWidth])
+            );
+          end else begin : gen_256x32
+            fakeram7_256x32 u_macro (
+                .clk    (clk_i),
+                .ce_in  (bank_ce),
+                .we_in  (we_i),
+                .addr_in(macro_addr),
+                .wd_in  (wdata_padded[s*MacroWidth+:MacroWidth]),
+                .rd_out (bank_rdata[b][s*MacroWidth+:MacroWidth])
+            );
+          end
+        end
+      end else begin : gen_unused
+        assign bank_rdata[b] = '0;
+      end
+    end
+
+    // depth tiles muxed by the registered bank
+    if (Banks > 1) begin : gen_read_mux
+      logic [BankW-1:0] read_bank_q;
+
+      always_ff @(posedge clk_i) begin
+        if (req_i && !we_i) begin
+          read_bank_q <= bank_sel;
         end
       end
+
+      assign read_word = bank_rdata[read_bank_q];
+    end else begin : gen_read_direct
+      assign read_word = bank_rdata[0];
     end
 
-    // read bank select
-    always_ff @(posedge clk_i) begin
-      if (req_i && !we_i) begin
-        read_bank_q <= bank_sel;
-      end
-    end
-
-    assign rdata_o = bank_rdata[read_bank_q];
-  end
-`else
-  logic [Width-1:0] storage_q[Depth];
-
-  always_ff @(posedge clk_i) begin
-    if (req_i) begin
-      if (we_i) begin
-        storage_q[addr_i] <= wdata_i;
-      end else begin
-        rdata_o <= storage_q[addr_i];
-      end
-    end
-  end
+    assign rdata_o = read_word[Width-1:0];
 `endif
+  end
 
 `ifndef SYNTHESIS
   // skip the first edge, because enables can still come from flops that only reset on that edge

@@ -61,8 +61,6 @@ module irz_bcache_tags #(
   // directory
   logic             [  Lines-1:0]           valid_q;
   logic             [  Lines-1:0]           filled_q;
-  logic             [   TagW-1:0]           tag_q          [Lines];
-  logic             [   KeyW-1:0]           key_q          [Lines];
   logic             [   PinW-1:0]           pins_q         [Lines];
   logic             [   Ways-1:0][Ways-1:0] older_q        [ Sets];
   logic             [PinnedW-1:0]           pinned_count_q;
@@ -70,9 +68,10 @@ module irz_bcache_tags #(
   // read stage
   logic                                     a_valid_q;
   irz_bcache_look_t                         a_look_q;
-  logic             [   Ways-1:0]           a_hit_q;
   logic             [   Ways-1:0]           a_way_valid_q;
-  logic             [   KeyW-1:0]           a_way_key_q    [ Ways];
+  logic             [   TagW-1:0]           a_way_tag      [ Ways];
+  logic             [   KeyW-1:0]           a_way_key      [ Ways];
+  logic             [   Ways-1:0]           a_hit;
   logic             [   Ways-1:0][Ways-1:0] a_older_q;
 
   // decision stage
@@ -84,7 +83,7 @@ module irz_bcache_tags #(
   logic             [   Ways-1:0][Ways-1:0] b_older_q;
 
   logic             [   SetW-1:0]           look_set;
-  logic             [   TagW-1:0]           look_tag;
+  logic             [   TagW-1:0]           a_tag;
   logic                                     hazard;
   logic                                     a_move;
   logic                                     b_commit;
@@ -109,7 +108,7 @@ module irz_bcache_tags #(
   logic             [  Lines-1:0]           pin_dec;
 
   assign look_set = look_i.rel[SetW-1:0];
-  assign look_tag = look_i.rel[SetW+:TagW];
+  assign a_tag = a_look_q.rel[SetW+:TagW];
   assign b_set = b_look_q.rel[SetW-1:0];
   assign b_tag = b_look_q.rel[SetW+:TagW];
 
@@ -137,10 +136,31 @@ module irz_bcache_tags #(
       a_older_q <= older_q[look_set];
       for (int w = 0; w < Ways; w++) begin
         a_way_valid_q[w] <= valid_q[{look_set, WayW'(w)}];
-        a_hit_q[w] <= valid_q[{look_set, WayW'(w)}] && (tag_q[{look_set, WayW'(w)}] == look_tag);
-        a_way_key_q[w] <= key_q[{look_set, WayW'(w)}];
       end
     end
+  end
+
+  // tags and keys, one ram per way, read for the whole set
+  for (genvar w = 0; w < Ways; w++) begin : gen_way
+    logic way_write;
+
+    assign way_write = b_commit && (use_way == WayW'(w));
+
+    // a hit rewrites the tag it matched, so tag and key share one write
+    irz_ram_1r1w #(
+        .Width(TagW + KeyW),
+        .Depth(Sets)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .we_i   (way_write),
+        .waddr_i(b_set),
+        .wdata_i({b_tag, b_look_q.key}),
+        .re_i   (look_valid_i && look_ready_o),
+        .raddr_i(look_set),
+        .rdata_o({a_way_tag[w], a_way_key[w]})
+    );
+
+    assign a_hit[w] = a_way_valid_q[w] && (a_way_tag[w] == a_tag);
   end
 
   // next use of each way, as a distance from the lookahead head
@@ -149,7 +169,7 @@ module irz_bcache_tags #(
       logic [Ahead-1:0] match;
       logic [Ahead-1:0] rotated;
       for (int q = 0; q < Ahead; q++) begin
-        match[q] = key_valid_i[q] && (keys_i[q] == a_way_key_q[w]);
+        match[q] = key_valid_i[q] && (keys_i[q] == a_way_key[w]);
       end
       for (int i = 0; i < Ahead; i++) begin
         rotated[i] = match[AheadW'(key_head_i+AheadW'(i))];
@@ -177,7 +197,7 @@ module irz_bcache_tags #(
   always_ff @(posedge clk_i) begin
     if (a_valid_q && (!b_valid_q || b_commit)) begin
       b_look_q <= a_look_q;
-      b_hit_q <= a_hit_q;
+      b_hit_q <= a_hit;
       b_way_valid_q <= a_way_valid_q;
       b_older_q <= a_older_q;
       b_dist_q <= next_use;
@@ -308,16 +328,6 @@ module irz_bcache_tags #(
       if (commit_miss) begin
         valid_q[use_slot]  <= 1'b1;
         filled_q[use_slot] <= 1'b0;
-      end
-    end
-  end
-
-  // tags and keys
-  always_ff @(posedge clk_i) begin
-    if (b_commit) begin
-      key_q[use_slot] <= b_look_q.key;
-      if (!b_hit) begin
-        tag_q[use_slot] <= b_tag;
       end
     end
   end

@@ -49,8 +49,8 @@ echo "irz_block_unit:"
 BUILD=$(dirname "$build") "$root/syn/arith/sta.sh" irz_block_unit "$sdc" "$lane_models"
 model irz_block_unit "$lane_models"
 
-# array around the block unit model, mapped like the other units because its operand buffers
-# and multiplexers make one large module
-synth irz_block_array SYNTH_BLACKBOXES=irz_block_unit SDC_FILE="$sdc" SYNTH_HIERARCHICAL=1 ABC_AREA=1
+# array around the block unit model, flat because hierarchical mapping needs an area for the black
+# box, and with the area script because its operand buffers and multiplexers make one large module
+synth irz_block_array SYNTH_BLACKBOXES=irz_block_unit SDC_FILE="$sdc" ABC_AREA=1
 echo "irz_block_array:"
 BUILD=$(dirname "$build") "$root/syn/arith/sta.sh" irz_block_array "$sdc" "$build/irz_block_unit.lib"
