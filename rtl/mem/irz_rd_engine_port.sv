@@ -191,10 +191,12 @@ module irz_rd_engine_port #(
 
     assign used_inc = issue && (issue_client == ClientW'(c));
 
+    // a bank grants only the owner of the id it returns, so the grant replaces the owner table
+    // lookup, which does not fit in the cycle ahead of the counter
     always_comb begin
       used_dec = '0;
       for (int b = 0; b < NumBanks; b++) begin
-        if (free_valid[b] && (owner_q[bank_id[b]] == ClientW'(c))) begin
+        if (bank_grant[b][c] && fetch_last_i[c]) begin
           used_dec = used_dec + 1'b1;
         end
       end
