@@ -12,12 +12,9 @@ Features not in this build
 
    * - Item
      - Reason
-   * - SPMM, CONVERT, DOT and AXPY
-     - The format converter, the vector unit and the SpMM use of the accumulator are not built. The
-       descriptor check completes these opcodes as BAD_DESCRIPTOR. Their reference-model cases are
-       generated (``dv/tests/future_cases.txt``) but not run.
    * - coverage, formal and ``make pnr``
-     - Not run. They join once every unit runs at the top level.
+     - Not run, although every unit now runs at the top level. No coverage figure, SymbiYosys proof or
+       layout exists for this build.
 
 Targets
 -------
@@ -41,7 +38,10 @@ Targets
    * - SPGEMM FP32 banded 4,096 square, block units at least 70% busy
      - Met: 74.7% (27,672 cycles, ``make perf``, test ``spgemm_perf_fp32_banded_4096``).
    * - CONVERT CSR to BCSR4, at least one nonzero per cycle
-     - not measured, CONVERT is not built
+     - Met by a small margin: 1.021 in FP32 (328,609 cycles, ``make perf``, test
+       ``convert_perf_fp32_8192``), and 1.004 in FP64 (``convert_perf_fp64_8192``). Every write is a
+       single-beat burst at about 0.5 beats per cycle per port, so the figure holds only while write
+       responses return within about 250 cycles (128 bursts outstanding per port).
 
 Weaknesses
 ----------
@@ -74,17 +74,13 @@ Weaknesses
        the next-use rule. Data is never affected. With k-groups of one or two blocks, the 256-entry
        pin queue gives about 256 cycles of lead, less than the memory latency.
    * - B cache size in flops
-     - The directory, keys, pin counts and recency bits are about 58,000 flops at the default size.
-   * - Synthesis of the metadata fetcher and the B cache
-     - Both stop at the flow's memory check. Seven RAMs of the row scan (512 x 126, 256 x 172,
-       1,024 x 31, 128 x 166, 512 x 21, 128 x 66 and 64 x 126) have shapes that no macro tiles, so
-       they fall back to flops, and the B cache keeps its tags (1,024 x 26) and keys (1,024 x 16) in
-       flop arrays. Padding the RAM wrappers to a macro multiple is the intended fix. Their long paths
-       (the B cache victim choice and its 1,024-way fill lookup, the k-merge's last min-tree stage)
-       are therefore not timed.
-   * - Synthesis of the SpMV path, the block array level and the read engine's slack
-     - Not measured. The array level was still in ABC after 20 minutes, and the read engine's slack
-       report was lost to a rerun.
+     - The valid and filled bits, pin counts and recency matrices are about 15,800 flops at the
+       default size. Tags and keys are in RAM macros.
+   * - Synthesis not run or not finished
+     - The SpMV path stopped in the flow's ``check`` pass after more than an hour (the gather
+       directory's wide cells), and the block array level was still in ABC when it was stopped, so
+       neither has a slack. The vector unit, the SPMM source and the dense B gather have not been
+       synthesized, and the accumulator's figure predates its SPMM drain mode.
    * - Output assembler and dispatcher flop arrays
      - Each holds one four-entry flop array just over the flow's 4,096-bit memory limit (the value
        queue, 4 x 1,089, and the held jobs, 4 x 1,068), so their synthesis runs raise the limit to
@@ -103,8 +99,8 @@ Weaknesses
        test runner therefore builds the top a second time from an empty folder when the first build
        fails, which costs one more build whenever it happens.
    * - CI run time
-     - A full ``.ci/run`` takes 36 minutes on eight cores (lint 5, elab 15, test 10, mutants 8),
-       past the 30-minute aim. Elab of the flattened top is the largest part.
+     - ``make elab`` runs for about 13 minutes on one core, so ``.ci/run`` starts it first and runs the
+       other targets beside it.
    * - Elaboration memory
      - ``make elab`` splits wide cells before Yosys's ``check`` to save time, and its peak memory is
        about 10 GB on the whole top.
@@ -126,4 +122,40 @@ Weaknesses
      - It uses a behavioral block array with integer-valued data, so rounding is checked only at the
        top level against the reference model.
    * - Waived mutants
-     - m002 and m026 are waived as equivalent by reasoning, not proved by eqy or mcy.
+     - m002, m026 and m037 are waived as equivalent by reasoning, not proved by eqy or mcy. Each
+       changes the reset value of a flop that every command start overwrites before it is read. Three
+       waivers exceed the requirements' limit of two.
+   * - SPMM throughput
+     - SPMM runs one-row windows, so every k-group has one member and the block units see at most one
+       B block per cycle (25% of their peak). When nb is below 13 the same C block recurs every nb
+       products against the 13-cycle FP32 sum path. The dispatcher arms an A buffer half only after
+       its previous window drains, so passes shorter than the memory latency wait for their A blocks
+       (about 0.2 B blocks per cycle at nb = 1 in the dispatcher's testbench). Short rows are limited
+       by the 32 index requests in flight. The dense B gather reads every B strip again for each A
+       block (no B reuse across A rows), and narrow strips (n of 4) reach 0.22 blocks per cycle. The
+       specification sets no SPMM figure.
+   * - Repeated scaling code
+     - The SPMM scaling stage repeats the lane delay and alpha and beta scaffolding of the SpMV scaling
+       stage instead of sharing one module with it (``duplicates`` lists 17 runs between the two).
+   * - Macro test of the 64 x 64 register file
+     - The RAM wrappers keep RAMs of 4,096 bits or less in flops, so the ``common_macros`` testbench's
+       64 x 64 shape no longer reaches ``fakeregfile_64x64``, which is exercised only through padded
+       shapes.
+   * - SPMM scaling stage
+     - The stage has 40 FMA lanes (about two thirds of its 1.08 million cells), writes single-beat
+       bursts, and reads old C through RdYOld's quota of 8 IDs per port, so beta runs below one block
+       per cycle (0.49 in its testbench). FP64 takes one element row per cycle.
+   * - SPMM reads of B past the address space
+     - The descriptor check does not bound the extent of dense B, so a B whose rows reach past 2^64
+       reads wrapped addresses.
+   * - BCSR4 to CSR throughput
+     - Every block row is read once per element row, as the specification allows, and the rate is set
+       by the 256-beat value buffer: 0.63 blocks per pass per cycle in FP32 and 0.48 in FP64 at 300 to
+       400 cycles of latency in its testbench. No target covers this direction.
+   * - Vector unit and SPMM gather on read errors
+     - After a read error response the vector unit and the dense B gather stop and wait for the kill
+       that always follows, holding idle low. A read error without a kill would hang them.
+   * - Long DOT and AXPY cases
+     - DOT of 2^20 + 3 elements runs about 3.1 million cycles (24 minutes of simulation), so it and
+       the FP64, FP32 and BF16 AXPY cases of that length run in ``make perf``, outside CI. CI runs the
+       INT8 AXPY of that length and the 2^31 lengths only up to an abort.

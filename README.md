@@ -15,22 +15,27 @@ ascending k, round-to-nearest-even), so they never depend on memory timing.
            |
     +-------------+  SpMV rows, indices     +-------------+  products   +---------------+
     | meta_fetch  | ----------------------> | spmv_path   | ----------> | block_array   |
-    | row scan,   |                         +-------------+ <---------- | 4 block units |
-    | B table,    |  A loads, k-group members                row sums   +---------------+
-    | window      | ------------------------------> +-------------+ grp, jobs ^     |
-    | former,     |  k-groups, B columns            | gemm_feed   | ----------+     | C tags,
-    | k-merge     | ------> +-------------+ B blocks| A window    |                 | sums
-    +-------------+         | bcache      | ------> | buffer      |     +-------------+
-           |                | 256 KB      |         +-------------+     | accum       |
-           |                +-------------+                            | 8 banks x 2 |
-    +-------------+  metadata, A, B, x, y_old                          +-------------+
-    | rd_engine   | <---------------------------                              | C blocks
-    | 4 x AXI4 RD |                                                    +-------------+
-    +-------------+                                                    | out_asm     |
-                                                                       +-------------+
-    +-------------+  y beats, C rowptr, colidx, values, records              |
-    | wr_engine   | <------------------------------------------------------+
-    | 2 x AXI4 WR |
+    | row scan,   |            |            +-------------+ <---------- | 4 block units |
+    | B table,    |            |  SPMM rows, indices          row sums  +---------------+
+    | window      |            v                                          ^     |
+    | former,     |     +-------------+ windows, A loads   +-----------+  |     | C tags,
+    | k-merge     |     | spmm_src    | -----------------> | gemm_feed | -+     | sums
+    +-------------+     +-------------+  dense B requests  | A window  |  grp,  v
+      |  k-groups, B columns   |                           | buffer    |  jobs +-------------+
+      v                        v                           +-----------+       | accum       |
+    +-------------+     +-------------+   B blocks            ^                | 8 banks x 2 |
+    | bcache      |     | spmm_gather | ----------------------+                +-------------+
+    | 256 KB      | ----+-------------+                                         |         |
+    +-------------+   B blocks                                        C blocks  v         v
+                                                                    +---------+  +-----------+
+    +-------------+  metadata, A, B, x, y, old C, CSR and vectors   | out_asm |  | spmm_out  |
+    | rd_engine   | <-------------------------------------------    +---------+  +-----------+
+    | 4 x AXI4 RD |     +-------------+     +-------------+              |            |
+    +-------------+     | convert     |     | vec_unit    |              |            |
+                        +-------------+     +-------------+              |            |
+    +-------------+            |                   |                     |            |
+    | wr_engine   | <----------+-------------------+---------------------+------------+
+    | 2 x AXI4 WR |   y beats, C rowptr, colidx, values, dense C, CSR and BCSR4, vectors, records
     +-------------+
 ```
 
@@ -45,12 +50,20 @@ ascending k, round-to-nearest-even), so they never depend on memory timing.
   of each C block row) in the same four types, through windows of up to 32 A block rows, a k-indexed
   B row table, a 256 KB B block-row cache with next-use replacement, an accumulator of 4,096 FP32
   blocks with hazard tracking and forwarding, and column panels for wide C rows.
+- SPMM (C = alpha A B + beta C with dense B and C, leading dimensions ldb and ldc) in the same four
+  types, through the SpGEMM dispatcher, block units and accumulator with one-row windows, a dense B
+  block gather and a scaling stage that writes dense C rows with strobed edge beats.
+- CONVERT from CSR to BCSR4 (four element rows merged at one block per cycle, writes spread over both
+  write ports) and from BCSR4 to CSR (zero elements dropped), with cap, OVERFLOW and row pointer and
+  index checks.
+- DOT (one chain over the vector, limited by the sum path) and AXPY (one 64-byte beat of x and y per
+  cycle) in the vector unit.
 - Read engine with 128 IDs per port, reorder buffers and in-order return per client. Write engine with
   output-region checks and a separate completion-record channel.
 - Block multiply array with FP32, FP64, BF16 and INT8 lanes.
 
-SPMM, CONVERT, DOT and AXPY are not in this build. They complete with status BAD_DESCRIPTOR. See
-`doc/known_issues.rst`.
+Every opcode of the specification is present. See `doc/known_issues.rst` for missed targets and
+weaknesses.
 
 ## Documents
 
@@ -62,6 +75,7 @@ SPMM, CONVERT, DOT and AXPY are not in this build. They complete with status BAD
 | doc/known_issues.rst | missing features, failing tests, missed targets |
 | doc/cmd_proc.rst, doc/rd_engine.rst, doc/wr_engine.rst, doc/arith.rst, doc/spmv.rst | units of the SPMV path and the shared units |
 | doc/spgemm.rst, doc/gemm_scan.rst, doc/gemm_merge.rst, doc/bcache.rst, doc/gemm_feed.rst, doc/accum.rst | the SpGEMM path and its units |
+| doc/spmm.rst, doc/convert.rst, doc/vec_unit.rst | the SPMM path, the format converter and the vector unit |
 | doc/model.rst | reference model |
 | doc/flow.rst | make targets, synthesis |
 | sw/include/irz_regs.h | register map, descriptor and record layouts for software |
@@ -84,7 +98,10 @@ Each figure names the make target that measured it. Targets are those of the req
 |---|---|---|---|
 | SPMV FP32, 8,192 square, density 0.5%, useful read beats over 4 x cycles | 72.1% (119,263 cycles), missed | at least 80% | `make perf` (test `spmv_perf_fp32_8192`) |
 | SPGEMM FP32, A x A, banded 4,096 square with 32 diagonals, block units busy (PERF_BUSY / 4 PERF_CYCLES) | 74.7% (27,672 cycles) | at least 70% | `make perf` (test `spgemm_perf_fp32_banded_4096`) |
-| CONVERT CSR to BCSR4, nonzeros per cycle | not measured, CONVERT not built | at least 1 | |
+| CONVERT CSR to BCSR4, FP32, SPMV matrix (335,544 nonzeros), nonzeros per cycle | 1.021 (328,609 cycles) | at least 1 | `make perf` (test `convert_perf_fp32_8192`) |
+| CONVERT CSR to BCSR4, FP64, same matrix | 1.004 (334,328 cycles) | reported beside the FP32 figure | `make perf` (test `convert_perf_fp64_8192`) |
+| AXPY FP32, 2^20 + 3 elements, elements per cycle | 15.8 (66,299 cycles) | one beat of x and y per cycle (16) | `make perf` (test `axpy_fp32_1048579`) |
+| DOT FP32, 2^20 + 3 elements, elements per cycle | 0.333 (3,146,232 cycles) | the sum path (one per 3 cycles) | `make perf` (test `dot_perf_fp32_1048579`) |
 | top-level simulation speed on `spmv_perf_fp32_8192` | about 2,470 cycles per second (280 before the FMA lanes were evaluated by stage) | at least 2,000 | `make perf` |
 | self-checking tests: thirteen unit testbenches, the model self-check and 195 top-level cases against the reference model | 391 passed, 0 failed | all pass | `make test` |
 | mutants (30 rows over eleven units) | 28 killed, 2 survivors waived with their reasons | every row killed or justified | `make mutants` |
@@ -101,15 +118,19 @@ Synthesis without placement, ASAP7 slow corner (WC), 2.78 ns, macros included in
 | module | cells | area (um2) | worst setup slack (ps) | measured by |
 |---|---|---|---|---|
 | irz_cmd_proc | 86,233 | 16,135 | +1,384.0 | `make synth TOP=irz_cmd_proc` |
+| irz_rd_engine | 705,861 | 119,807 | +336.2 | `make synth TOP=irz_rd_engine` |
 | irz_wr_engine | 54,097 | 9,767 | +956.3 | `make synth TOP=irz_wr_engine` |
-| irz_rd_engine | 730,914 | 122,759 | not measured | `make synth TOP=irz_rd_engine` |
+| irz_meta_fetch | 341,580 | 72,929 | +475.9 | `make synth TOP=irz_meta_fetch` |
+| irz_bcache | 295,084 | 126,454 | +199.2 | `make synth TOP=irz_bcache` |
+| irz_gemm_feed | 109,655 | 38,091 | +1,222.2 | `make synth TOP=irz_gemm_feed` |
 | irz_accum | 163,805 | 90,638 | +757.4 | `make synth TOP=irz_accum` |
 | irz_out_asm | 44,419 | 6,705 | +1,383.7 | `make synth TOP=irz_out_asm` |
-| irz_gemm_feed | 109,655 | 38,091 | +1,222.2 | `make synth TOP=irz_gemm_feed` |
+| irz_convert (both directions) | 417,737 | 77,433 | +1,051.5 | `make synth TOP=irz_convert` |
+| irz_spmm_out | 1,079,981 | 133,700 | +433.5 | `make synth TOP=irz_spmm_out` |
 | irz_block_unit, lanes as timing models | about 1,351,345 with its lanes | 164,492 with its lanes | +407.5 | `make synth TOP=irz_block_array` |
 | irz_fma_fp32, irz_fma_fp64, irz_mac_int8 | 10,096, 34,889, 1,205 | 1,185, 4,224, 161 | +1,382.6, +1,230.0, +1,911.0 | `make synth TOP=irz_block_array` |
 
-The units above with four block units sum to about 6,594,500 cells and 942,000 um2. The metadata
-fetcher and the B cache stop at the flow's memory check, because some of their RAM shapes map to no
-macro. The SpMV path and the block array level have not been synthesized. `make pnr` has not been
-run.
+The units above with four block units sum to about 8,703,800 cells and 1,349,600 um2. The converter
+and the SPMM writer were synthesized before the RAM wrappers tiled every shape onto the macros, and
+the accumulator before its SPMM drain mode. The SpMV path, the block array level, the vector unit,
+the SPMM source and the dense B gather have no figure. `make pnr` has not been run.
