@@ -99,8 +99,10 @@ Weaknesses
        test runner therefore builds the top a second time from an empty folder when the first build
        fails, which costs one more build whenever it happens.
    * - CI run time
-     - ``make elab`` runs for about 13 minutes on one core, so ``.ci/run`` starts it first and runs the
-       other targets beside it.
+     - A full ``.ci/run`` takes 44 minutes on eight cores (lint 3, test 21, mutants 20), past the
+       30-minute aim. ``make elab`` takes 22 minutes on one core and runs beside lint and test. The
+       test target holds 445 top-level cases, and every mutant row builds its unit testbench from an
+       empty folder.
    * - Elaboration memory
      - ``make elab`` splits wide cells before Yosys's ``check`` to save time, and its peak memory is
        about 10 GB on the whole top.
