@@ -31,7 +31,9 @@ Files
    * - ``dv/model/gen_cases.py``
      - cases of this build (SPMV, queues and errors), the performance case and the test lists
    * - ``dv/model/gen_future.py``
-     - cases of the commands not in this build
+     - SPGEMM and SYMBOLIC cases
+   * - ``dv/model/gen_commands.py``
+     - CONVERT, DOT, AXPY and SPMM cases, their SciPy checks and the CONVERT performance cases
    * - ``dv/model/irz_replay.py``
      - reads a case back, replays its script through the model and compares with ``expect.txt``
    * - ``dv/model/check_model.py``
@@ -199,20 +201,9 @@ the element columns of at least one stored block. Each beat counts once. Beta is
 not read. The case expects at least 80% of four beats per cycle between ``perf_begin`` and
 ``perf_end``.
 
-Cases not in this build
-~~~~~~~~~~~~~~~~~~~~~~~
+Cases of the later commands
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``gen_cases.py --future`` writes the cases listed in ``dv/tests/future_cases.txt``, run against a
-build with every opcode. The SPGEMM and SYMBOLIC cases that were written this way now run in
-``make test`` and are described in doc/verification.rst.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Cases
-     - Purpose
-   * - ``convert_*``, ``dot_*``, ``axpy_*``
-     - both conversion directions with stored zeros, -0, NaN and OVERFLOW, and vectors of 1, 5, 64
-       and 1,000 elements with x and y on one array for DOT
-   * - ``spmm_<type>_9x13_n130_ldc<ldc>``
-     - 130 columns with ldc equal to n and above it, and beta zero over NaN
+The SPGEMM and SYMBOLIC cases of ``gen_future.py`` and the CONVERT, DOT, AXPY and SPMM cases of
+``gen_commands.py`` are generated with every opcode in the model's build and run in ``make test``.
+They are described in doc/verification.rst. ``dv/tests/future_cases.txt`` holds no case.
