@@ -79,8 +79,7 @@ Weaknesses
    * - Synthesis not run or not finished
      - The SpMV path stopped in the flow's ``check`` pass after more than an hour (the gather
        directory's wide cells), and the block array level was still in ABC when it was stopped, so
-       neither has a slack. The vector unit, the SPMM source and the dense B gather have not been
-       synthesized, and the accumulator's figure predates its SPMM drain mode.
+       neither has a slack. The accumulator's figure predates its SPMM drain mode.
    * - Output assembler and dispatcher flop arrays
      - Each holds one four-entry flop array just over the flow's 4,096-bit memory limit (the value
        queue, 4 x 1,089, and the held jobs, 4 x 1,068), so their synthesis runs raise the limit to

@@ -127,10 +127,13 @@ Synthesis without placement, ASAP7 slow corner (WC), 2.78 ns, macros included in
 | irz_out_asm | 44,419 | 6,705 | +1,383.7 | `make synth TOP=irz_out_asm` |
 | irz_convert (both directions) | 417,737 | 77,433 | +1,051.5 | `make synth TOP=irz_convert` |
 | irz_spmm_out | 1,079,981 | 133,700 | +433.5 | `make synth TOP=irz_spmm_out` |
+| irz_spmm_src | 28,535 | 5,876 | +1,369.9 | `make synth TOP=irz_spmm_src` |
+| irz_spmm_gather | 103,227 | 13,376 | +1,296.4 | `make synth TOP=irz_spmm_gather` |
+| irz_vec_unit | 617,548 | 72,683 | +1,156.2 | `make synth TOP=irz_vec_unit` |
 | irz_block_unit, lanes as timing models | about 1,351,345 with its lanes | 164,492 with its lanes | +407.5 | `make synth TOP=irz_block_array` |
 | irz_fma_fp32, irz_fma_fp64, irz_mac_int8 | 10,096, 34,889, 1,205 | 1,185, 4,224, 161 | +1,382.6, +1,230.0, +1,911.0 | `make synth TOP=irz_block_array` |
 
-The units above with four block units sum to about 8,703,800 cells and 1,349,600 um2. The converter
+The units above with four block units sum to about 9,453,100 cells and 1,441,600 um2. The converter
 and the SPMM writer were synthesized before the RAM wrappers tiled every shape onto the macros, and
-the accumulator before its SPMM drain mode. The SpMV path, the block array level, the vector unit,
-the SPMM source and the dense B gather have no figure. `make pnr` has not been run.
+the accumulator before its SPMM drain mode. The SpMV path and the block array level have no
+figure. `make pnr` has not been run.
