@@ -27,7 +27,15 @@ Structure
    * - irz_spmv_dispatch
      - row dispatcher, rows without blocks
    * - irz_spmv_unit
-     - the contexts of one block unit, product issue and running sums
+     - top of one block unit, which contains the six modules below
+   * - irz_spmv_unit_ctx
+     - context table, row opening and the round-robin pick of a ready context
+   * - irz_spmv_unit_idx_req
+     - index requests of the contexts and their lookahead and beat reservations
+   * - irz_spmv_unit_issue
+     - gather and staging reads of the picked block, product assembly and output queue
+   * - irz_spmv_unit_sum
+     - running sums and the queue of finished rows
    * - irz_spmv_idx_buf
      - lookahead buffer of the unit's contexts and the gather lookup of each index
    * - irz_spmv_stage
@@ -363,7 +371,7 @@ Results
      - pass
    * - throughput, FP32, 8,192 square, 7.7% of blocks present (322,503 blocks), default
        configuration, memory latency 300 to 400 cycles, no stalls
-     - 105,554 cycles, 0.764 blocks per cycle per unit
+     - 105,620 cycles, 0.763 blocks per cycle per unit
 
 The throughput case misses the 0.8 blocks per cycle per unit that the 80% useful-beat target needs
 (about 100,800 cycles for this matrix). The index beat delivery no longer waits. At unit 0 about 12.4

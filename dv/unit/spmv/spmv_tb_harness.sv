@@ -304,11 +304,11 @@ module spmv_tb_harness #(
   always @(posedge clk_i) begin
     if (enable_i && !meta_idle) begin
       stat_cycles++;
-      stat_busy += $countones(u_path.gen_unit[0].u_unit.valid_q);
-      stat_ready += $countones(u_path.gen_unit[0].u_unit.ready);
-      stat_inflight += $countones(u_path.gen_unit[0].u_unit.inflight_q);
+      stat_busy += $countones(u_path.gen_unit[0].u_unit.u_ctx.valid_q);
+      stat_ready += $countones(u_path.gen_unit[0].u_unit.u_ctx.ready);
+      stat_inflight += $countones(u_path.gen_unit[0].u_unit.u_ctx.inflight_q);
       stat_no_head += $countones(
-          u_path.gen_unit[0].u_unit.valid_q & ~u_path.gen_unit[0].u_unit.u_idx_buf.head_valid_q
+          u_path.gen_unit[0].u_unit.u_ctx.valid_q & ~u_path.gen_unit[0].u_unit.u_idx_buf.head_valid_q
       );
       stat_no_x += $countones(
           u_path.gen_unit[0].u_unit.u_idx_buf.head_valid_q &
