@@ -9,6 +9,10 @@ does a survivor without a waiver reason. Copies live in build/mutants/<id>/.
 TEST_JOBS rows run at once (default 2). Rows start longest first, so a slow testbench build does
 not finish last: by the durations of the last run kept in build/mutants/durations.json, else by
 the last build time of the testbench that runs the row's test.
+
+A row whose waiver reads "proved equivalent by eqy: <config>" runs that eqy configuration on the
+mutated copy instead of its test, with gold/ linked to the repository and gate/ to the copy. The
+row passes only when eqy proves the two equivalent within PROOF_SECONDS (default 600).
 """
 
 import argparse
@@ -16,6 +20,7 @@ import concurrent.futures
 import json
 import os
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -26,6 +31,7 @@ sys.path.insert(0, os.path.dirname(HERE))
 import run_tests  # noqa: E402
 COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "waiver"]
 SKIP = {"build", ".git", ".venv", "__pycache__"}
+PROOF_PREFIX = "proved equivalent by eqy: "
 
 
 def read_table(path):
@@ -98,6 +104,38 @@ def run_row(row):
     return outcome + (time.time() - start,)
 
 
+def proof_config(row):
+    if row["waiver"].startswith(PROOF_PREFIX):
+        return row["waiver"][len(PROOF_PREFIX):].split()[0]
+    return ""
+
+
+def run_proof(copy, config):
+    work = os.path.join(copy, "build", "eqy")
+    os.makedirs(work)
+    os.symlink(ROOT, os.path.join(work, "gold"))
+    os.symlink(copy, os.path.join(work, "gate"))
+    seconds = int(os.environ.get("PROOF_SECONDS", "600"))
+    with open(os.path.join(copy, "build-run.log"), "w") as log:
+        try:
+            # a new session, so that a time-out also stops the solvers that eqy started
+            process = subprocess.Popen(["eqy", "-f", "-j", "1", "-d", "run",
+                                        os.path.join(ROOT, config)],
+                                       cwd=work, stdout=log, stderr=subprocess.STDOUT,
+                                       start_new_session=True)
+        except OSError as error:
+            return "error", "eqy did not start: %s" % error
+        try:
+            code = process.wait(timeout=seconds)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "error", "proof timed out after %d s" % seconds
+    if code == 0 and os.path.exists(os.path.join(work, "run", "PASS")):
+        return "proved", ""
+    return "error", "eqy did not prove equivalence (%s)" % os.path.join(work, "run", "logfile.txt")
+
+
 def run_copy(row):
     copy = os.path.join(ROOT, "build", "mutants", row["id"])
     if os.path.exists(copy):
@@ -106,8 +144,13 @@ def run_copy(row):
     problem = apply(row, copy)
     if problem:
         return "error", problem
+    config = proof_config(row)
+    if config:
+        return run_proof(copy, config)
     results = os.path.join(copy, "build", "results.json")
+    # the copies share the compiler cache of the repository, so only the mutated code compiles
     env = dict(os.environ, TEST_JOBS="1")
+    env.setdefault("CCACHE_DIR", os.path.join(ROOT, "build", "ccache"))
     with open(os.path.join(copy, "build-run.log"), "w") as log:
         subprocess.run([sys.executable, os.path.join(copy, "dv", "run_tests.py"), "--root", copy,
                         "--test", row["test"], "--results", results],
@@ -148,7 +191,7 @@ def main():
 
     passed = failed = 0
     for row, (outcome, detail, _) in zip(rows, outcomes):
-        if outcome == "killed":
+        if outcome in ("killed", "proved"):
             passed += 1
             verdict = "PASS"
         elif outcome == "survived" and row["waiver"]:
