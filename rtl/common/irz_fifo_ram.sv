@@ -148,6 +148,53 @@ module irz_fifo_ram #(
     );
   endproperty
   assert property (p_out_hold);
+
+  // reference queue, read through registers so the assertions sample it like design state
+  T            model_q      [$];
+  T            model_head_q;
+  int unsigned model_size_q;
+  int unsigned hidden_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni || flush_i) begin
+      model_q.delete();
+    end else begin
+      if (pop) begin
+        void'(model_q.pop_front());
+      end
+      if (push) begin
+        model_q.push_back(in_data_i);
+      end
+    end
+    model_size_q <= model_q.size();
+    model_head_q <= (model_q.size() != 0) ? model_q[0] : T'('0);
+  end
+
+  // cycles in which entries are held but none is shown
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hidden_q <= 0;
+    end else if (flush_i || out_valid_o || (count_q == '0)) begin
+      hidden_q <= 0;
+    end else begin
+      hidden_q <= hidden_q + 1;
+    end
+  end
+
+  property p_model_count;
+    @(posedge clk_i) disable iff (!rst_ni) int'(count_q) == model_size_q;
+  endproperty
+  assert property (p_model_count);
+
+  property p_model_order;
+    @(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> out_data_o == model_head_q;
+  endproperty
+  assert property (p_model_order);
+
+  property p_head_shown;
+    @(posedge clk_i) disable iff (!rst_ni) hidden_q <= 2;
+  endproperty
+  assert property (p_head_shown);
 `endif
 
 endmodule

@@ -70,6 +70,36 @@ module irz_skid #(
     );
   endproperty
   assert property (p_out_hold);
+
+  // reference queue, read through registers so the assertions sample it like design state
+  T            model_q      [$];
+  T            model_head_q;
+  int unsigned model_size_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      model_q.delete();
+    end else begin
+      if (out_valid_o && out_ready_i) begin
+        void'(model_q.pop_front());
+      end
+      if (push) begin
+        model_q.push_back(in_data_i);
+      end
+    end
+    model_size_q <= model_q.size();
+    model_head_q <= (model_q.size() != 0) ? model_q[0] : T'('0);
+  end
+
+  property p_model_count;
+    @(posedge clk_i) disable iff (!rst_ni) model_size_q == int'(main_valid_q) + int'(skid_valid_q);
+  endproperty
+  assert property (p_model_count);
+
+  property p_model_order;
+    @(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> out_data_o == model_head_q;
+  endproperty
+  assert property (p_model_order);
 `endif
 
 endmodule

@@ -199,6 +199,213 @@ module irz_rd_engine #(
     );
   endproperty
   assume property (p_kill_held_until_idle);
+
+  // reference of the bursts in flight, kept per client in issue order with the beats that the
+  // memory returned for them
+  localparam int unsigned ModelDepth = 2 * NumPorts * NumIds;
+  localparam int unsigned SlotW = $clog2(ModelDepth);
+  localparam int unsigned ClientW = $clog2(NumClients);
+  localparam int unsigned ReturnBound = NumClients + 8;
+  localparam int unsigned ByteW = $clog2(irz_pkg::BeatBytes);
+
+  irz_pkg::axi_data_t                  model_data        [NumClients] [ModelDepth] [NumBanks];
+  logic                                model_err         [NumClients] [ModelDepth];
+  int unsigned                         model_len         [NumClients] [ModelDepth];
+  int unsigned                         model_arrived     [NumClients] [ModelDepth];
+  int unsigned                         model_head        [NumClients];
+  int unsigned                         model_tail        [NumClients];
+  int unsigned                         model_beat        [NumClients];
+  logic               [   ClientW-1:0] model_client_of   [  NumPorts] [    NumIds];
+  logic               [     SlotW-1:0] model_slot_of     [  NumPorts] [    NumIds];
+  logic                                model_kept        [  NumPorts] [    NumIds];
+  int unsigned                         model_count       [  NumPorts] [    NumIds];
+  logic                                model_owed        [  NumPorts] [    NumIds];
+
+  logic               [NumClients-1:0] expect_valid_q;
+  logic               [NumClients-1:0] expect_last_q;
+  logic               [NumClients-1:0] expect_err_q;
+  logic               [NumClients-1:0] expect_complete_q;
+  irz_pkg::axi_data_t                  expect_data_q     [NumClients];
+  logic               [  NumPorts-1:0] ar_reuse_q;
+  logic                                owed_any_q;
+  int unsigned                         starve_q          [NumClients];
+
+  // the model applies the events of one cycle in order, returns before issues before kill, so
+  // its arrays take blocking writes
+  // verilator lint_off BLKSEQ
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < NumClients; c++) begin
+        model_head[c] = 0;
+        model_tail[c] = 0;
+        model_beat[c] = 0;
+      end
+      for (int p = 0; p < NumPorts; p++) begin
+        for (int i = 0; i < NumIds; i++) begin
+          model_kept[p][i]  = 1'b0;
+          model_owed[p][i]  = 1'b0;
+          model_count[p][i] = 0;
+        end
+      end
+      ar_reuse_q <= '0;
+    end else begin
+      // returned beats
+      for (int c = 0; c < NumClients; c++) begin
+        if (rsp_valid_o[c] && rsp_ready_i[c] && (model_head[c] != model_tail[c])) begin
+          if (model_beat[c] == model_len[c][SlotW'(model_head[c])]) begin
+            model_head[c] = model_head[c] + 1;
+            model_beat[c] = 0;
+          end else begin
+            model_beat[c] = model_beat[c] + 1;
+          end
+        end
+      end
+
+      // issued bursts
+      for (int c = 0; c < NumClients; c++) begin
+        if (issue_grant[c]) begin
+          model_len[c][SlotW'(model_tail[c])] = int'(issue_req[c].len);
+          model_err[c][SlotW'(model_tail[c])] = 1'b0;
+          model_arrived[c][SlotW'(model_tail[c])] = 0;
+          model_client_of[issue_port[c]][issue_id[c]] = ClientW'(c);
+          model_slot_of[issue_port[c]][issue_id[c]] = SlotW'(model_tail[c]);
+          model_kept[issue_port[c]][issue_id[c]] = 1'b1;
+          model_tail[c] = model_tail[c] + 1;
+        end
+      end
+
+      // address and data at the axi ports
+      for (int p = 0; p < NumPorts; p++) begin
+        ar_reuse_q[p] <= 1'b0;
+        if (axi_req_o[p].ar_valid && axi_rsp_i[p].ar_ready) begin
+          ar_reuse_q[p] <= model_owed[p][axi_req_o[p].ar.id[IdW-1:0]];
+          model_owed[p][axi_req_o[p].ar.id[IdW-1:0]]  = 1'b1;
+          model_count[p][axi_req_o[p].ar.id[IdW-1:0]] = 0;
+        end
+        if (axi_rsp_i[p].r_valid && axi_req_o[p].r_ready) begin
+          automatic logic [IdW-1:0] id = axi_rsp_i[p].r.id[IdW-1:0];
+          automatic logic [ClientW-1:0] c = model_client_of[p][id];
+          automatic logic [SlotW-1:0] slot = model_slot_of[p][id];
+          if (model_kept[p][id] && (model_count[p][id] < NumBanks)) begin
+            model_data[c][slot][model_count[p][id]] = axi_rsp_i[p].r.data;
+            model_err[c][slot] = model_err[c][slot] || axi_rsp_i[p].r.resp[1];
+            model_arrived[c][slot] = model_arrived[c][slot] + 1;
+          end
+          model_count[p][id] = model_count[p][id] + 1;
+          if (axi_rsp_i[p].r.last) begin
+            model_owed[p][id] = 1'b0;
+          end
+        end
+      end
+
+      // kill drops every burst in flight
+      if (kill_i) begin
+        for (int c = 0; c < NumClients; c++) begin
+          model_head[c] = model_tail[c];
+          model_beat[c] = 0;
+        end
+        for (int p = 0; p < NumPorts; p++) begin
+          for (int i = 0; i < NumIds; i++) begin
+            model_kept[p][i] = 1'b0;
+          end
+        end
+      end
+    end
+
+    for (int c = 0; c < NumClients; c++) begin
+      automatic logic [SlotW-1:0] slot = SlotW'(model_head[c]);
+      expect_valid_q[c] <= (model_head[c] != model_tail[c]);
+      expect_data_q[c] <= model_data[c][slot][model_beat[c]%NumBanks];
+      expect_last_q[c] <= (model_beat[c] == model_len[c][slot]);
+      expect_err_q[c] <= model_err[c][slot];
+      expect_complete_q[c] <= (model_head[c] != model_tail[c]) &&
+          (model_arrived[c][slot] == model_len[c][slot] + 1);
+    end
+    owed_any_q <= 1'b0;
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int i = 0; i < NumIds; i++) begin
+        if (model_owed[p][i]) begin
+          owed_any_q <= 1'b1;
+        end
+      end
+    end
+  end
+  // verilator lint_on BLKSEQ
+
+  // cycles in which a complete burst waits at the head of a ready client
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < NumClients; c++) begin
+        starve_q[c] <= 0;
+      end
+    end else begin
+      for (int c = 0; c < NumClients; c++) begin
+        if (expect_complete_q[c] && rsp_ready_i[c] && !rsp_valid_o[c] && !kill_i) begin
+          starve_q[c] <= starve_q[c] + 1;
+        end else begin
+          starve_q[c] <= 0;
+        end
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NumClients; c++) begin : gen_model_check
+    property p_return_expected;
+      @(posedge clk_i) disable iff (!rst_ni)
+      rsp_valid_o[c] && rsp_ready_i[c] |-> expect_valid_q[c] && (rsp_o[c].data == expect_data_q[c]) &&
+          (rsp_o[c].last == expect_last_q[c]) && (rsp_o[c].err == expect_err_q[c]);
+    endproperty
+    assert property (p_return_expected);
+
+    property p_return_within_bound;
+      @(posedge clk_i) disable iff (!rst_ni) starve_q[c] < ReturnBound;
+    endproperty
+    assert property (p_return_within_bound);
+
+    property p_idle_returned_all;
+      @(posedge clk_i) disable iff (!rst_ni) idle_o |-> !expect_valid_q[c];
+    endproperty
+    assert property (p_idle_returned_all);
+  end
+
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_reuse_check
+    property p_no_id_reuse;
+      @(posedge clk_i) disable iff (!rst_ni) !ar_reuse_q[p];
+    endproperty
+    assert property (p_no_id_reuse);
+  end
+
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_axi_check
+    property p_ar_well_formed;
+      @(posedge clk_i) disable iff (!rst_ni)
+      axi_req_o[p].ar_valid |-> (int'(axi_req_o[p].ar.id) < NumIds) &&
+          (axi_req_o[p].ar.len < 8'(NumBanks)) &&
+          (axi_req_o[p].ar.size == irz_pkg::AxiSize64B) &&
+          (axi_req_o[p].ar.burst == irz_pkg::AxiBurstIncr) &&
+          (axi_req_o[p].ar.addr[ByteW-1:0] == '0);
+    endproperty
+    assert property (p_ar_well_formed);
+
+    property p_rready_after_reset;
+      @(posedge clk_i) disable iff (!rst_ni) active_q |-> axi_req_o[p].r_ready;
+    endproperty
+    assert property (p_rready_after_reset);
+
+    property p_axi_quiet_in_reset;
+      @(posedge clk_i) !rst_ni |-> !axi_req_o[p].ar_valid && !axi_req_o[p].r_ready;
+    endproperty
+    assert property (p_axi_quiet_in_reset);
+  end
+
+  property p_clients_quiet_in_reset;
+    @(posedge clk_i) !rst_ni |-> (req_ready_o == '0) && (rsp_valid_o == '0);
+  endproperty
+  assert property (p_clients_quiet_in_reset);
+
+  property p_idle_nothing_owed;
+    @(posedge clk_i) disable iff (!rst_ni) idle_o |-> !owed_any_q;
+  endproperty
+  assert property (p_idle_nothing_owed);
 `endif
 
 endmodule
