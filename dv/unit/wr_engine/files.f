@@ -2,3 +2,4 @@
 dv/unit/wr_engine/wr_engine_tb_pkg.sv
 dv/unit/wr_engine/wr_engine_env.sv
 dv/unit/wr_engine/wr_engine_tb.sv
+dv/formal/wr_engine/irz_wr_engine_port_sva.sv
