@@ -283,6 +283,7 @@ module irz_accum #(
         logic re;
         logic we;
         logic [WordW-1:0] raddr;
+        logic [WordW-1:0] waddr;
 
         assign unit_re = unit_rd_valid[Owner] & (unit_rd_half[Owner] == 1'(h)) &
             (unit_rd_bank_hi[Owner] == BankHi) & (fp64_q | (unit_rd_sub[Owner] == 1'(s)));
@@ -293,13 +294,17 @@ module irz_accum #(
         assign we = unit_wr_valid[Owner] & (unit_wr_half[Owner] == 1'(h)) &
             (unit_wr_bank_hi[Owner] == BankHi) & (fp64_q | (unit_wr_sub[Owner] == 1'(s)));
 
+        // the write address is gated with this ram's enable, so each copy drives the macros of one
+        // ram and not those of all eight rams of the unit
+        assign waddr = we ? unit_wr_word[Owner] : '0;
+
         irz_ram_1r1w #(
             .Width(LineW),
             .Depth(Words)
         ) u_ram (
             .clk_i(clk_i),
             .we_i(we),
-            .waddr_i(unit_wr_word[Owner]),
+            .waddr_i(waddr),
             .wdata_i(fp64_q ? result_block[Owner][s*LineW+:LineW] : result_block[Owner][LineW-1:0]),
             .re_i(re),
             .raddr_i(raddr),

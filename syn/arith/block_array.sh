@@ -25,6 +25,12 @@ synth() {
     WORK_HOME="$build/$module" "$@" "$(netlist "$module")" > "$build/$module/flow.log" 2>&1
 }
 
+# cell count and area of one level, without its black boxes
+stat() {
+  grep -E "^ +[0-9]+ +[0-9.E+]+ +cells$|Chip area" \
+    "$build/$1/reports/asap7/$1/base/synth_stat.txt" | tail -2
+}
+
 model() {
   LIB_FILES="$libs $2" NETLIST=$build/$1/sta.v DESIGN_NAME=$1 MODEL=$build/$1.lib \
     sta -no_splash -exit "$root/syn/arith/model.tcl" > "$build/$1/model.log" 2>&1
@@ -39,6 +45,7 @@ for lane in $lanes; do
   synth "$lane"
   echo "$lane:"
   BUILD=$(dirname "$build") "$root/syn/arith/sta.sh" "$lane"
+  stat "$lane"
   model "$lane"
   lane_models="$lane_models $build/$lane.lib"
 done
@@ -47,6 +54,7 @@ done
 synth irz_block_unit SYNTH_BLACKBOXES="$lanes" SDC_FILE="$sdc"
 echo "irz_block_unit:"
 BUILD=$(dirname "$build") "$root/syn/arith/sta.sh" irz_block_unit "$sdc" "$lane_models"
+stat irz_block_unit
 model irz_block_unit "$lane_models"
 
 # array around the block unit model, flat because hierarchical mapping needs an area for the black
@@ -54,3 +62,4 @@ model irz_block_unit "$lane_models"
 synth irz_block_array SYNTH_BLACKBOXES=irz_block_unit SDC_FILE="$sdc" ABC_AREA=1
 echo "irz_block_array:"
 BUILD=$(dirname "$build") "$root/syn/arith/sta.sh" irz_block_array "$sdc" "$build/irz_block_unit.lib"
+stat irz_block_array

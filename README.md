@@ -123,7 +123,7 @@ Synthesis without placement, ASAP7 slow corner (WC), 2.78 ns, macros included in
 | irz_meta_fetch | 341,580 | 72,929 | +475.9 | `make synth TOP=irz_meta_fetch` |
 | irz_bcache | 295,084 | 126,454 | +199.2 | `make synth TOP=irz_bcache` |
 | irz_gemm_feed | 109,655 | 38,091 | +1,222.2 | `make synth TOP=irz_gemm_feed` |
-| irz_accum | 163,805 | 90,638 | +757.4 | `make synth TOP=irz_accum` |
+| irz_accum | 171,625 | 91,775 | +906.4 | `make synth TOP=irz_accum` |
 | irz_out_asm | 44,419 | 6,705 | +1,383.7 | `make synth TOP=irz_out_asm` |
 | irz_convert (both directions) | 417,737 | 77,433 | +1,051.5 | `make synth TOP=irz_convert` |
 | irz_spmm_out | 1,079,981 | 133,700 | +433.5 | `make synth TOP=irz_spmm_out` |
@@ -132,8 +132,7 @@ Synthesis without placement, ASAP7 slow corner (WC), 2.78 ns, macros included in
 | irz_vec_unit | 617,548 | 72,683 | +1,156.2 | `make synth TOP=irz_vec_unit` |
 | irz_block_unit, lanes as timing models | about 1,351,345 with its lanes | 164,492 with its lanes | +407.5 | `make synth TOP=irz_block_array` |
 | irz_fma_fp32, irz_fma_fp64, irz_mac_int8 | 10,096, 34,889, 1,205 | 1,185, 4,224, 161 | +1,382.6, +1,230.0, +1,911.0 | `make synth TOP=irz_block_array` |
+| irz_block_array, without its four block units | 427,898 | 49,260 | +565.8 | `make synth TOP=irz_block_array` |
 
-The units above with four block units sum to about 9,453,100 cells and 1,441,600 um2. The converter
-and the SPMM writer were synthesized before the RAM wrappers tiled every shape onto the macros, and
-the accumulator before its SPMM drain mode. The SpMV path and the block array level have no
-figure. `make pnr` has not been run.
+The units above with four block units and the array level sum to about 9,888,900 cells and
+1,492,000 um2. The SpMV path has no figure. `make pnr` has not been run.
