@@ -563,7 +563,8 @@ module spmm_src_env #(
             driving <= 1'b0;
             @(posedge clk);
             clear_workload();
-            repeat ($urandom_range(0, 3)) @(posedge clk);
+            // sampled from the next edge on, after the flops have taken the kill
+            repeat ($urandom_range(1, 4)) @(posedge clk);
             if (!idle) fail("busy one cycle after the kill");
             kill <= 1'b0;
           end else begin
