@@ -134,12 +134,19 @@ Gather cache
 The cache holds ``Cfg.GatherLines`` 64-byte lines of x (1,024 lines, 64 KB at the default
 configuration) in sets of 8 ways. The set is taken from the low bits of the line number. Tags, valid
 bits, fill state, pin counts and the LRU order of every set are flops, so a command start or a kill
-invalidates the whole cache in one cycle. Four lookups are served per cycle, one per unit, on
-different sets. A lookup pins the line it hits or allocates, and the read of the x block unpins it.
-Because every index in the lookahead holds a pin, an unpinned line has no use inside the lookahead,
-and the victim is the least recently looked-up unpinned way (an invalid way first). A lookup waits
-while every way of its set is pinned. One allocation per cycle is accepted, and its fill is issued on
-RdGather0 and RdGather1 alternately.
+invalidates the whole cache in one cycle. Tags have no reset, because a tag is compared only while
+its line is valid. Four lookups are served per cycle, one per unit, on different sets. A lookup pins
+the line it hits or allocates, and the read of the x block unpins it. Because every index in the
+lookahead holds a pin, an unpinned line has no use inside the lookahead, and the victim is the least
+recently looked-up unpinned way (an invalid way first). A lookup waits while every way of its set is
+pinned. One allocation per cycle is accepted, and its fill is issued on RdGather0 and RdGather1
+alternately.
+
+Each line updates its own valid bit, fill state, pin count and tag from the grants, reads and fills
+of the cycle, decoded against its own slot number, and each set updates its own recency matrix. A
+lookup reads the 8 tags, valid bits, unpinned bits and the recency matrix of its set as an and-or
+over the decoded set number. No cell of the directory is wider than one set, which keeps the
+synthesis checks of the flow short.
 
 Line data is kept in 16 single-port banks of 128 bits. A line lies in the four banks of one bank
 group chosen by the two low set bits, so banks are interleaved on x-block address bits [7:4]. A fill
@@ -371,7 +378,7 @@ Results
      - pass
    * - throughput, FP32, 8,192 square, 7.7% of blocks present (322,503 blocks), default
        configuration, memory latency 300 to 400 cycles, no stalls
-     - 105,620 cycles, 0.763 blocks per cycle per unit
+     - 105,695 cycles, 0.763 blocks per cycle per unit
 
 The throughput case misses the 0.8 blocks per cycle per unit that the 80% useful-beat target needs
 (about 100,800 cycles for this matrix). The index beat delivery no longer waits. At unit 0 about 12.4

@@ -57,121 +57,169 @@ module irz_spmv_gather #(
     logic [31:0]      line;
   } fill_t;
 
+  typedef struct packed {
+    logic [Ways-1:0][TagW-1:0] tags;
+    logic [Ways-1:0]           valid;
+    logic [Ways-1:0]           unpinned;
+    logic [Ways-1:0][Ways-1:0] older;
+  } set_t;
+
   if (Sets < 4) begin : gen_sets_check
     $error("irz_spmv_gather: GatherLines must be at least 32");
   end
 
-  logic        [              Lines-1:0]           valid_q;
-  logic        [              Lines-1:0]           filled_q;
-  logic        [               TagW-1:0]           tag_q          [   Lines];
-  logic        [               PinW-1:0]           pins_q         [   Lines];
-  logic        [               Ways-1:0][Ways-1:0] older_q        [    Sets];
-  logic        [              PortW-1:0]           rot_q;
+  logic        [              Lines-1:0]               valid;
+  logic        [              Lines-1:0]               filled;
+  logic        [              Lines-1:0]               unpinned;
+  logic        [               TagW-1:0]               tag            [   Lines];
+  set_t                                                set_state      [    Sets];
+  logic        [              PortW-1:0]               rot_q;
+
+  // lookup of each port
+  logic        [               SetW-1:0]               look_set       [NumPorts];
+  logic        [               TagW-1:0]               look_tag       [NumPorts];
+  logic        [           NumPorts-1:0]               look_hit;
+  logic        [               WayW-1:0]               hit_way        [NumPorts];
+  logic        [           NumPorts-1:0]               victim_found;
+  logic        [               WayW-1:0]               victim         [NumPorts];
+  logic        [           NumPorts-1:0][NumPorts-1:0] ahead;
+  logic        [           NumPorts-1:0]               blocked;
+  logic        [           NumPorts-1:0]               alloc_want;
 
   // lookup results
-  logic        [           NumPorts-1:0]           grant;
-  logic        [           NumPorts-1:0]           alloc;
-  logic        [              SlotW-1:0]           slot           [NumPorts];
-  logic                                            fill_push;
-  fill_t                                           fill_push_data;
-  logic                                            fill_in_ready;
-  logic                                            fill_valid;
-  fill_t                                           fill_head;
+  logic        [           NumPorts-1:0]               grant;
+  logic        [           NumPorts-1:0]               alloc;
+  logic        [              SlotW-1:0]               slot           [NumPorts];
+  logic        [               TagW-1:0]               alloc_tag;
+  logic                                                fill_push;
+  fill_t                                               fill_push_data;
+  logic                                                fill_in_ready;
+  logic                                                fill_valid;
+  fill_t                                               fill_head;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [$clog2(FillDepth+1)-1:0]           fill_count;
+  logic        [$clog2(FillDepth+1)-1:0]               fill_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                            fill_issue;
-  logic        [                    1:0]           req_valid_q;
-  irz_rd_req_t                                     req_q          [       2];
-  logic        [                    1:0]           tag_in_ready;
-  logic        [                    1:0]           tag_valid;
-  logic        [              SlotW-1:0]           tag_slot       [       2];
-  logic        [                    1:0]           chan_free;
-  logic                                            chan_sel;
-  logic                                            next_chan_q;
-  logic        [                    1:0]           rsp_take;
-  logic                                            rd_wide;
-  logic                                            write_chan;
-  logic        [           NumBanks-1:0]           bank_req;
-  logic        [           NumBanks-1:0]           bank_we;
-  logic        [               RowW-1:0]           bank_row       [NumBanks];
-  logic        [              BankW-1:0]           bank_wdata     [NumBanks];
-  logic        [              BankW-1:0]           bank_rdata     [NumBanks];
-  logic        [           NumPorts-1:0]           rd_grant;
-  logic        [                    3:0]           lo_bank        [NumPorts];
-  logic        [                    3:0]           hi_bank        [NumPorts];
-  logic        [                    3:0]           lo_bank_q      [NumPorts];
-  logic        [                    3:0]           hi_bank_q      [NumPorts];
+  logic                                                fill_issue;
+  logic        [                    1:0]               req_valid_q;
+  irz_rd_req_t                                         req_q          [       2];
+  logic        [                    1:0]               tag_in_ready;
+  logic        [                    1:0]               tag_valid;
+  logic        [              SlotW-1:0]               tag_slot       [       2];
+  logic        [                    1:0]               chan_free;
+  logic                                                chan_sel;
+  logic                                                next_chan_q;
+  logic        [                    1:0]               rsp_take;
+  logic                                                rd_wide;
+  logic                                                write_chan;
+  logic        [           NumBanks-1:0]               bank_req;
+  logic        [           NumBanks-1:0]               bank_we;
+  logic        [               RowW-1:0]               bank_row       [NumBanks];
+  logic        [              BankW-1:0]               bank_wdata     [NumBanks];
+  logic        [              BankW-1:0]               bank_rdata     [NumBanks];
+  logic        [           NumPorts-1:0]               rd_grant;
+  logic        [                    3:0]               lo_bank        [NumPorts];
+  logic        [                    3:0]               hi_bank        [NumPorts];
+  logic        [                    3:0]               lo_bank_q      [NumPorts];
+  logic        [                    3:0]               hi_bank_q      [NumPorts];
 
-  // lookups in rotating priority; a port loses to an earlier port on the same set
-  always_comb begin
-    logic [Sets-1:0] set_used;
-    logic            alloc_used;
-    grant = '0;
-    alloc = '0;
-    set_used = '0;
-    alloc_used = 1'b0;
-    fill_push = 1'b0;
-    fill_push_data = '0;
-    for (int p = 0; p < NumPorts; p++) begin
-      slot[p] = '0;
+  // tag compare and victim of each port, independent of the priority
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_look
+    set_t            set_row;
+    logic [Ways-1:0] hit;
+    logic [Ways-1:0] cand;
+
+    assign look_set[p] = look_line_i[p][SetW-1:0];
+    assign look_tag[p] = look_line_i[p][31:SetW];
+    assign look_hit[p] = |hit;
+
+    // set read as an and-or of the decoded set, which keeps every cell one set wide
+    always_comb begin
+      set_row = '0;
+      for (int s = 0; s < Sets; s++) begin
+        if (look_set[p] == SetW'(s)) begin
+          set_row = set_row | set_state[s];
+        end
+      end
     end
-    for (int i = 0; i < NumPorts; i++) begin
-      logic [PortW-1:0] p;
-      logic [ SetW-1:0] set;
-      logic [ TagW-1:0] tag;
-      logic [ Ways-1:0] hit;
-      logic [ Ways-1:0] free_way;
-      logic [ Ways-1:0] cand;
-      logic [ WayW-1:0] hit_way;
-      logic [ WayW-1:0] victim;
-      logic             victim_found;
-      p = rot_q + PortW'(i);
-      set = look_line_i[p][SetW-1:0];
-      tag = look_line_i[p][31:SetW];
-      hit_way = '0;
-      victim = '0;
-      victim_found = 1'b0;
+
+    always_comb begin
+      hit_way[p] = '0;
       for (int w = 0; w < Ways; w++) begin
-        hit[w] = valid_q[{set, WayW'(w)}] && (tag_q[{set, WayW'(w)}] == tag);
-        free_way[w] = !valid_q[{set, WayW'(w)}];
+        hit[w] = set_row.valid[w] && (set_row.tags[w] == look_tag[p]);
         if (hit[w]) begin
-          hit_way = WayW'(w);
+          hit_way[p] = WayW'(w);
         end
       end
-      cand = (|free_way) ? free_way : '0;
-      if (!(|free_way)) begin
-        for (int w = 0; w < Ways; w++) begin
-          cand[w] = (pins_q[{set, WayW'(w)}] == '0);
-        end
-      end
-      // the oldest candidate
+    end
+
+    assign cand = (&set_row.valid) ? set_row.unpinned : ~set_row.valid;
+
+    // the oldest candidate
+    always_comb begin
+      victim[p] = '0;
+      victim_found[p] = 1'b0;
       for (int w = 0; w < Ways; w++) begin
         logic oldest;
         oldest = cand[w];
         for (int v = 0; v < Ways; v++) begin
-          if ((v != w) && cand[v] && !older_q[set][w][v]) begin
+          if ((v != w) && cand[v] && !set_row.older[w][v]) begin
             oldest = 1'b0;
           end
         end
         if (oldest) begin
-          victim = WayW'(w);
-          victim_found = 1'b1;
+          victim[p] = WayW'(w);
+          victim_found[p] = 1'b1;
         end
       end
-      if (look_valid_i[p] && !set_used[set]) begin
-        set_used[set] = 1'b1;
-        if (|hit) begin
-          grant[p] = 1'b1;
-          slot[p]  = {set, hit_way};
-        end else if (victim_found && !alloc_used && fill_in_ready) begin
-          alloc_used = 1'b1;
-          grant[p] = 1'b1;
-          alloc[p] = 1'b1;
-          slot[p] = {set, victim};
-          fill_push = 1'b1;
-          fill_push_data = '{slot: {set, victim}, line: look_line_i[p]};
+    end
+  end
+
+  // Ports are served in rotating priority. A port loses to an earlier valid port on the same set,
+  // and only the first port that misses with a victim allocates.
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int q = 0; q < NumPorts; q++) begin
+        ahead[q][p] = (PortW'(q) - rot_q) < (PortW'(p) - rot_q);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      blocked[p] = 1'b0;
+      for (int q = 0; q < NumPorts; q++) begin
+        if (ahead[q][p] && look_valid_i[q] && (look_set[q] == look_set[p])) begin
+          blocked[p] = 1'b1;
         end
+      end
+      alloc_want[p] = look_valid_i[p] && !blocked[p] && !look_hit[p] && victim_found[p] &&
+          fill_in_ready;
+    end
+  end
+
+  always_comb begin
+    fill_push = 1'b0;
+    fill_push_data = '0;
+    alloc_tag = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      alloc[p] = alloc_want[p];
+      for (int q = 0; q < NumPorts; q++) begin
+        if (ahead[q][p] && alloc_want[q]) begin
+          alloc[p] = 1'b0;
+        end
+      end
+      grant[p] = look_valid_i[p] && !blocked[p] && (look_hit[p] || alloc[p]);
+      slot[p]  = '0;
+      if (grant[p]) begin
+        slot[p] = {look_set[p], look_hit[p] ? hit_way[p] : victim[p]};
+      end
+      if (alloc[p]) begin
+        fill_push = 1'b1;
+        fill_push_data = fill_push_data | fill_t'{
+            slot: {look_set[p], victim[p]},
+            line: look_line_i[p]
+        };
+        alloc_tag = alloc_tag | look_tag[p];
       end
     end
   end
@@ -179,79 +227,124 @@ module irz_spmv_gather #(
   assign look_grant_o = grant & ~{NumPorts{clear_i}};
   assign look_slot_o  = slot;
 
-  // directory state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= '0;
-      filled_q <= '0;
       rot_q <= '0;
-      for (int l = 0; l < Lines; l++) begin
-        tag_q[l]  <= '0;
-        pins_q[l] <= '0;
-      end
-      for (int s = 0; s < Sets; s++) begin
-        for (int w = 0; w < Ways; w++) begin
-          for (int v = 0; v < Ways; v++) begin
-            older_q[s][w][v] <= (w < v);
-          end
-        end
-      end
-    end else if (clear_i) begin
-      valid_q  <= '0;
-      filled_q <= '0;
-      for (int l = 0; l < Lines; l++) begin
-        pins_q[l] <= '0;
-      end
-    end else begin
+    end else if (!clear_i) begin
       rot_q <= rot_q + 1'b1;
-      if (fill_valid_o) begin
-        filled_q[fill_slot_o] <= 1'b1;
-      end
-      // pin counts change only on the lines named by this cycle's grants
-      for (int p = 0; p < 2 * NumPorts; p++) begin
-        logic [SlotW-1:0] line;
-        logic             touched;
-        logic [ PinW-1:0] up;
-        logic [ PinW-1:0] down;
-        line = (p < NumPorts) ? slot[p] : rd_slot_i[p-NumPorts];
-        touched = (p < NumPorts) ? grant[p] : rd_grant_o[p-NumPorts];
-        up = '0;
-        down = '0;
-        for (int q = 0; q < NumPorts; q++) begin
-          if (grant[q] && (slot[q] == line)) begin
-            up = up + 1'b1;
-          end
-          if (rd_grant_o[q] && (rd_slot_i[q] == line)) begin
-            down = down + 1'b1;
-          end
-        end
-        if (touched) begin
-          pins_q[line] <= pins_q[line] + up - down;
-        end
-      end
-      for (int p = 0; p < NumPorts; p++) begin
-        if (grant[p]) begin
-          logic [SetW-1:0] set;
-          logic [WayW-1:0] way;
-          set = slot[p][SlotW-1:WayW];
-          way = slot[p][WayW-1:0];
-          for (int v = 0; v < Ways; v++) begin
-            if (v != int'(way)) begin
-              older_q[set][way][v] <= 1'b0;
-              older_q[set][v][way] <= 1'b1;
-            end
-          end
-        end
-        if (alloc[p]) begin
-          valid_q[slot[p]] <= 1'b1;
-          filled_q[slot[p]] <= 1'b0;
-          tag_q[slot[p]] <= look_line_i[p][31:SetW];
-        end
-      end
     end
   end
 
-  assign filled_o = filled_q;
+  // Each line updates its own state from decoded grants, so no write cell spans the whole
+  // directory.
+  for (genvar l = 0; l < Lines; l++) begin : gen_line
+    logic [TagW-1:0] tag_q;
+    logic            valid_q;
+    logic            filled_q;
+    logic [PinW-1:0] pins_q;
+    logic [     2:0] up;
+    logic [     2:0] down;
+    logic            alloc_here;
+    logic            fill_here;
+
+    always_comb begin
+      up = '0;
+      down = '0;
+      alloc_here = 1'b0;
+      for (int p = 0; p < NumPorts; p++) begin
+        if (grant[p] && (slot[p] == SlotW'(l))) begin
+          up = up + 1'b1;
+        end
+        if (rd_grant[p] && (rd_slot_i[p] == SlotW'(l))) begin
+          down = down + 1'b1;
+        end
+        if (alloc[p] && (slot[p] == SlotW'(l))) begin
+          alloc_here = 1'b1;
+        end
+      end
+      fill_here = fill_valid_o && (fill_slot_o == SlotW'(l));
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        valid_q  <= 1'b0;
+        filled_q <= 1'b0;
+        pins_q   <= '0;
+      end else if (clear_i) begin
+        valid_q  <= 1'b0;
+        filled_q <= 1'b0;
+        pins_q   <= '0;
+      end else begin
+        if (alloc_here) begin
+          valid_q  <= 1'b1;
+          filled_q <= 1'b0;
+        end else if (fill_here) begin
+          filled_q <= 1'b1;
+        end
+        pins_q <= pins_q + PinW'(up) - PinW'(down);
+      end
+    end
+
+    // a tag is only compared while its line is valid, so it needs no reset
+    always_ff @(posedge clk_i) begin
+      if (alloc_here && !clear_i) begin
+        tag_q <= alloc_tag;
+      end
+    end
+
+    assign valid[l]    = valid_q;
+    assign filled[l]   = filled_q;
+    assign unpinned[l] = (pins_q == '0);
+    assign tag[l]      = tag_q;
+  end
+
+  // recency of each set, touched by at most one port per cycle
+  for (genvar s = 0; s < Sets; s++) begin : gen_set
+    logic [Ways-1:0][Ways-1:0] older_q;
+    logic [Ways-1:0]           touched;
+
+    always_comb begin
+      touched = '0;
+      for (int p = 0; p < NumPorts; p++) begin
+        if (grant[p] && (look_set[p] == SetW'(s))) begin
+          touched[slot[p][WayW-1:0]] = 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        for (int w = 0; w < Ways; w++) begin
+          for (int v = 0; v < Ways; v++) begin
+            older_q[w][v] <= (w < v);
+          end
+        end
+      end else if (!clear_i) begin
+        for (int w = 0; w < Ways; w++) begin
+          for (int v = 0; v < Ways; v++) begin
+            if (v == w) begin
+              older_q[w][v] <= 1'b0;
+            end else if (touched[w]) begin
+              older_q[w][v] <= 1'b0;
+            end else if (touched[v]) begin
+              older_q[w][v] <= 1'b1;
+            end
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      for (int w = 0; w < Ways; w++) begin
+        set_state[s].tags[w] = tag[s*Ways+w];
+      end
+      set_state[s].valid = valid[s*Ways+:Ways];
+      set_state[s].unpinned = unpinned[s*Ways+:Ways];
+      set_state[s].older = older_q;
+    end
+  end
+
+  assign filled_o = filled;
 
   // fill requests
   irz_fifo #(
@@ -367,8 +460,7 @@ module irz_spmv_gather #(
     fill_bank = '0;
     port = '0;
     for (int b = 0; b < NumBanks; b++) begin
-      bank_row[b]   = '0;
-      bank_wdata[b] = '0;
+      bank_row[b] = '0;
     end
     if (fill_valid_o) begin
       for (int j = 0; j < 4; j++) begin
@@ -377,7 +469,6 @@ module irz_spmv_gather #(
         bank_req[fill_bank] = 1'b1;
         bank_we[fill_bank] = 1'b1;
         bank_row[fill_bank] = row_of(fill_slot_o);
-        bank_wdata[fill_bank] = rd_rsp_i[write_chan].data[BankW*j+:BankW];
       end
     end
     for (int i = 0; i < NumPorts; i++) begin
@@ -397,6 +488,8 @@ module irz_spmv_gather #(
   assign rd_grant_o = rd_grant;
 
   for (genvar b = 0; b < NumBanks; b++) begin : gen_bank
+    assign bank_wdata[b] = rd_rsp_i[write_chan].data[BankW*(b%4)+:BankW];
+
     irz_ram_sp #(
         .Width(BankW),
         .Depth(BankDepth)
@@ -431,14 +524,25 @@ module irz_spmv_gather #(
   for (genvar p = 0; p < NumPorts; p++) begin : gen_port_checks
     property p_read_filled;
       @(posedge clk_i) disable iff (!rst_ni || clear_i)
-      rd_valid_i[p] |-> valid_q[rd_slot_i[p]] && filled_q[rd_slot_i[p]];
+      rd_valid_i[p] |-> valid[rd_slot_i[p]] && filled[rd_slot_i[p]];
     endproperty
     assert property (p_read_filled);
 
     property p_read_pinned;
-      @(posedge clk_i) disable iff (!rst_ni || clear_i) rd_valid_i[p] |-> pins_q[rd_slot_i[p]] != '0;
+      @(posedge clk_i) disable iff (!rst_ni || clear_i) rd_valid_i[p] |-> !unpinned[rd_slot_i[p]];
     endproperty
     assert property (p_read_pinned);
+  end
+
+  // the recency update relies on one grant per set
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_grant_checks
+    for (genvar q = p + 1; q < NumPorts; q++) begin : gen_pair
+      property p_one_grant_per_set;
+        @(posedge clk_i) disable iff (!rst_ni)
+        !(grant[p] && grant[q] && (look_set[p] == look_set[q]));
+      endproperty
+      assert property (p_one_grant_per_set);
+    end
   end
 
   for (genvar c = 0; c < 2; c++) begin : gen_chan_checks
@@ -449,8 +553,7 @@ module irz_spmv_gather #(
   end
 
   property p_fill_unpinned_victim;
-    @(posedge clk_i) disable iff (!rst_ni || clear_i)
-    fill_push |-> (pins_q[fill_push_data.slot] == '0);
+    @(posedge clk_i) disable iff (!rst_ni || clear_i) fill_push |-> unpinned[fill_push_data.slot];
   endproperty
   assert property (p_fill_unpinned_victim);
 `endif
