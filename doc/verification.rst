@@ -439,8 +439,8 @@ so the block units were 74.7% busy against the 70% target.
    * - performance
      - SPMV FP32 8,192 square at 0.5%, SPGEMM banded 4,096 square, CONVERT CSR to BCSR4
 
-Cover points are read from the cases that exercise them. The testbench has no covergroups yet, so
-the list is not measured by the coverage target.
+The features that can be seen at the ports or in the testbench models are measured by the cover
+points listed under `Cover points`_. Performance is measured by the performance cases instead.
 
 CONVERT, DOT, AXPY and SPMM
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -498,3 +498,434 @@ The performance list (``make perf``) holds ``convert_perf_fp32_8192`` and ``conv
 required at 1.0 and FP64 reported), and the long correctness cases ``dot_perf_fp32_1048579``,
 ``axpy_<type>_1048579`` (FP64, FP32, BF16) and ``dot_int8_131075_wrap``, which take minutes to tens of
 minutes of simulation and so run outside CI.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points sit in ``dv/tb/irz_tb_cover.sv``, which is bound into ``irz_tb``. They read only the
+ports of the block and the state of the testbench models. The module keeps its own copy of every
+committed descriptor from the APB port and decodes each completion record from the W channel, so a
+record is seen together with the command it belongs to. Each point is a ``cover property`` named
+``cp_<item>``, and its count (cycles in which the event occurred) is written to the coverage file of
+a run built with ``--coverage-user``. In the table ``<type>`` stands for fp64, fp32, bf16 and int8,
+``<p>`` for a port number, and a record is taken when its W beat is accepted.
+
+.. list-table:: Cover points
+   :header-rows: 1
+   :widths: 30 46 24
+
+   * - Cover point
+     - Observes
+     - Cases expected to hit it
+   * - ``cp_status_<status>``
+     - a record with each status: ok, bad_descriptor, read_error, write_error, bounds,
+       bad_rowptr, bad_colidx, overflow and aborted
+     - all cases, error and abort cases. BOUNDS cannot be hit, because the descriptor check keeps
+       every output region inside the address space.
+   * - ``cp_record_error``
+     - an error response to a record write
+     - ``spmv_record_error``
+   * - ``cp_ok_<command>_<type>``, ``cp_ok_symbolic``, ``cp_ok_convert_<bcsr4|csr>_<type>``
+     - an OK record of SPMV, SPMM, SPGEMM, DOT and AXPY in each type, of SYMBOLIC, and of CONVERT
+       in each direction and type (the direction is the destination format)
+     - the random cases of each command
+   * - ``cp_spmv_beta_zero_pos``, ``cp_spmv_beta_zero_neg``, ``cp_spmv_beta_nonzero``,
+       ``cp_spmm_beta_zero``, ``cp_spmm_beta_nonzero``
+     - an OK SPMV or SPMM whose beta is +0, -0 or not zero
+     - ``spmv_beta0*``, ``spmv_alpha_beta_*``, ``spmm_*_beta0``, ``spmm_*``
+   * - ``cp_spmv_no_blocks``, ``cp_spmv_empty_row``, ``cp_spmv_long_row``
+     - an OK SPMV with nnzb 0, with an empty block row among others, or with a block row of at
+       least 512 blocks (read from A's row pointers in memory)
+     - ``spmv_no_blocks_fp64``, ``spmv_empty_rows_fp32``, ``spmv_long_rows_*``
+   * - ``cp_<command>_edge``
+     - an OK SPMV, SPMM, SPGEMM, SYMBOLIC or CONVERT with m, k or n not a multiple of 4
+     - the random cases
+   * - ``cp_spmv_high_index``, ``cp_spgemm_high_index``, ``cp_convert_high_index``
+     - an OK command with k (or n) of 2^31 - 16 or more
+     - ``*_high_index_*``, ``convert_*_high_k*``
+   * - ``cp_spmv_invalid_flag``, ``cp_spmv_overflow_flag``, ``cp_dot_invalid_flag``,
+       ``cp_axpy_overflow_flag``
+     - an OK record with the invalid or overflow flag
+     - ``spmv_special_*``, ``dot_*_40_*``, ``axpy_*_40_huge``
+   * - ``cp_spmm_multi_panel``
+     - an OK SPMM with ceil(n/4) above H (2,048, or 1,024 in FP64), so every C row spans panels
+     - ``spmm_*_panels``
+   * - ``cp_spgemm_multi_panel``
+     - an SPGEMM with OK or OVERFLOW in which a written C row has last column minus its first
+       column rounded down to 8 of at least H (from C's row pointers and indices in memory, for
+       outputs of up to 65,536 block rows)
+     - ``spgemm_extent_*``, ``spgemm_window_c7_2054_fp32``, ``spgemm_window_c3_2050_fp32``
+   * - ``cp_dot_partial_beat_<type>``, ``cp_axpy_partial_beat_<type>``
+     - an OK DOT or AXPY whose x or y does not end on a 64-byte beat
+     - ``dot_<type>_5_same``, ``dot_<type>_15``, ``axpy_<type>_17``
+   * - ``cp_cap_exact_<command>``, ``cp_cap_short1_<command>``, ``cp_cap_zero_spgemm``
+     - an OK SPGEMM or CONVERT whose count equals cap, an OVERFLOW whose count is cap + 1, and an
+       SPGEMM OVERFLOW with cap 0 (command spgemm, convert_bcsr4 or convert_csr)
+     - ``spgemm_cap_*``, ``convert_*_cap_*``
+   * - ``cp_read_error_slverr``, ``cp_read_error_decerr``
+     - a READ_ERROR record after an SLVERR or a DECERR read beat
+     - ``*_read_error*``, ``spmv_read_decerr_fp32``
+   * - ``cp_read_error_with_abort``
+     - a READ_ERROR record of one queue after another queue was aborted while the command ran
+     - ``queue_read_error_abort``, ``spgemm_read_error_abort``
+   * - ``cp_bad_rowptr_<first|decrease|last>``, ``cp_bad_rowptr_b``
+     - a BAD_ROWPTR record whose address is entry 0, an inner entry or the last entry of a row
+       pointer array, and one in B's array
+     - ``spmv_bad_rowptr_*``, ``convert_*_bad_rowptr_*``, ``spgemm_b_rowptr_*_referenced``
+   * - ``cp_bad_colidx_<range|order>``, ``cp_bad_colidx_b``
+     - a BAD_COLIDX record whose index (read from memory) is out of range or not increasing, and
+       one in B's array
+     - ``spmv_bad_colidx_*``, ``convert_*_bad_colidx_*``, ``spgemm_b_colidx_*_referenced``
+   * - ``cp_bad_descriptor_<cause>``
+     - a BAD_DESCRIPTOR record whose descriptor has exactly one fault: opcode, type, dim_zero,
+       dim_large, ld, count, align or region
+     - ``spmv_bad_descriptor``, ``spmm_bad_leading_dimension``
+   * - ``cp_abort_running``
+     - the first record after an abort is ABORTED and data traffic was seen since the previous
+       record
+     - ``queue_abort_running``, ``*_abort``
+   * - ``cp_abort_pending``
+     - a second or later ABORTED record after one abort, which never ran
+     - ``queue_abort_pending``, ``tb_bad_descriptor``
+   * - ``cp_abort_halted``, ``cp_abort_with_resume``, ``cp_resume_halted``
+     - an abort of a halted queue, abort and resume in one Q_CONTROL write, and a resume of a
+       halted queue
+     - ``queue_abort_halted_resume``, error cases
+   * - ``cp_abort_race_completed``
+     - an abort written while a record of the queue waits for its B response, so the command keeps
+       its status
+     - ``queue_abort_record_in_flight``
+   * - ``cp_commit``, ``cp_slot_reuse``
+     - a committed descriptor, and the ninth commit of a queue since reset
+     - every case, ``queue_ring_full_drop``
+   * - ``cp_doorbell_missing_words``, ``cp_doorbell_refused_drop``, ``cp_doorbell_while_aborting``
+     - a refused doorbell after fewer than 32 window words, with the drop flag set, and with all
+       words and fewer than 8 descriptors outstanding, which leaves ABORTING as the cause
+     - ``queue_ring_full_drop``, ``tb_apb_errors``, ``queue_abort_ring_of_one``
+   * - ``cp_drop_flag_set``, ``cp_drop_flag_read``
+     - a refused window write, and a Q_STATUS read with the drop flag
+     - ``queue_ring_full_drop``, ``tb_apb_errors``
+   * - ``cp_weight_1_contended``, ``cp_weight_15_contended``
+     - a record of a queue with weight 1 or 15 while another enabled queue has descriptors
+       outstanding
+     - ``queue_weights_mixed``, ``queue_sixteen_mixed_weights``
+   * - ``cp_weight_change_pending``, ``cp_disable_pending``
+     - a weight change or a Q_ENABLE clear while the queue has descriptors outstanding
+     - ``queue_disable_pending``
+   * - ``cp_sixteen_queues_mixed_weights``
+     - all 16 queues enabled with descriptors outstanding and not all weights equal
+     - ``queue_sixteen_mixed_weights``
+   * - ``cp_cpl_ring_of_two``, ``cp_cpl_phase_wrap``, ``cp_cpl_size_max``
+     - a record in a ring of 2, a record with phase 0, and a record in a ring of 65,536
+     - ``tb_bad_descriptor``, ``queue_cpl_ring_full``
+   * - ``cp_cpl_ring_full``, ``cp_cpl_full_skip``
+     - a record that leaves the ring with size - 1 unread records while the queue has descriptors
+       outstanding, and a record of another queue while such a ring stays full
+     - ``queue_cpl_ring_full``, ``queue_cpl_full_skip``
+   * - ``cp_global_regs_read_at_reset``, ``cp_queue_regs_read_at_reset``
+     - every global register read after a reset before the first commit, and every register of a
+       queue (one window word included) read before any write to that queue
+     - ``reg_reset_global_all``, ``tb_reg_reset``
+   * - ``cp_pslverr_<cause>``
+     - PSLVERR for an unmapped or misaligned address, a partial PSTRB, a read-only register, weight
+       0, a window write to a full ring, a doorbell, a ring register of a busy queue, Q_CPL_SIZE
+       above 65,536 and Q_CPL_READ at or above the ring size
+     - ``tb_apb_errors``, ``queue_ring_full_drop``
+   * - ``cp_err_status_read_valid``, ``cp_err_clear_after_error``
+     - an ERR_STATUS read with the valid bit, and an ERR_CLEAR write after it
+     - ``tb_bad_descriptor``, ``spmv_bad_descriptor``
+   * - ``cp_irq_raised``, ``cp_irq_cleared_w1c``, ``cp_irq_masked``
+     - a rising edge of ``irq_o``, and a falling edge within four cycles of an IRQ_STATUS write or
+       of an IRQ_ENABLE write
+     - ``queue_weights_mixed``, ``spmv_irq_masked``
+   * - ``cp_apb_first_cycle``, ``cp_apb_first_cycle_later_reset``
+     - an APB setup phase in the first cycle after reset, after the first reset and after a later one
+     - every case, ``tb_reg_reset``
+   * - ``cp_reset_mid_read``, ``cp_reset_mid_write``, ``cp_reset_record_in_flight``
+     - reset asserted with read bursts, data write bursts or a record write outstanding
+     - ``queue_reset_mid_traffic``, ``spgemm_reset_mid_traffic``, ``queue_reset_record_in_flight``
+   * - ``cp_rd<p>_ar_stall``, ``cp_rd<p>_r_gap``
+     - ARVALID held against a low ARREADY, and a cycle without RVALID while a burst of the port has
+       returned some but not all of its beats (RREADY is never low out of reset)
+     - every case with the default stall rate
+   * - ``cp_rd<p>_reorder``, ``cp_rd<p>_interleave``
+     - a burst that completes before an older burst of the port, and an R beat of another ID inside
+       an unfinished burst
+     - every case with the default memory
+   * - ``cp_rd<p>_ids_128``
+     - 128 read bursts outstanding on one port
+     - ``spmv_long_rows_*``, ``spgemm_long_row_*``
+   * - ``cp_rd<p>_slverr``, ``cp_rd_decerr``, ``cp_wr<p>_slverr``
+     - an SLVERR read beat on each read port, a DECERR read beat, and an SLVERR data write on each
+       write port
+     - error cases
+   * - ``cp_wr<p>_aw_stall``, ``cp_wr<p>_w_stall``, ``cp_wr<p>_b_held``, ``cp_wr<p>_b_reorder``
+     - AWVALID or WVALID held against a low ready, a B response later than the write latency plus
+       jitter after its last W beat, and a B response ahead of an older burst of the port
+     - every case with the default stall rate, ``*_slowwrite``
+   * - ``cp_rd_burst_o<offset>_b<beats>``, ``cp_wr_burst_o<offset>_b<beats>``
+     - a read or write burst of each legal length at each 64-byte offset in its 256-byte granule
+     - the random cases
+
+Formal
+------
+
+``make formal`` runs SymbiYosys on every ``dv/formal/<unit>/<proof>.sby``, two proofs at a time,
+and prints one ``PASS`` or ``FAIL`` line per proof. A proof that ends undecided, runs past
+``FORMAL_TIMEOUT`` (240 seconds) or cannot start because a tool is missing fails the target. The whole
+target took about two minutes on two cores. The times in the table below are the processor time of
+each proof.
+
+Each proof wraps one unit in a small harness. The harness drives every input of the unit from free
+inputs, restricts them with assumptions that restate the unit's input rules, and checks the
+properties with immediate assertions under ``FORMAL``, which is what ``read_slang`` accepts. The RTL
+is read with ``SYNTHESIS`` defined, so its own concurrent assertions are not part of the proofs.
+Every proved property also exists as a concurrent assertion at the end of the RTL module, so it is
+checked in every Verilator testbench that contains the module. In both forms the assertions compare
+the unit against a reference of what entered it (a queue in simulation, sequence numbers or watched
+entries in the proofs), never against the unit's own state.
+
+Every harness starts in reset and may assert reset again in any later cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 26 30 14 16
+
+   * - Proof
+     - Unit and size
+     - Properties
+     - Engine
+     - Result
+   * - ``fifo``
+     - ``irz_fifo`` with 1, 2, 3 and 4 entries
+     - order kept, nothing lost or repeated, count equal to pushes minus pops, ready exactly when
+       not full, valid exactly when not empty, output held while stalled, flush empties
+     - ``abc pdr``
+     - unbounded, 6 s
+   * - ``fifo_ram``
+     - ``irz_fifo_ram`` with 4 and 5 entries
+     - as ``fifo``, and an entry is shown at most 2 cycles after the queue stops being empty
+     - ``abc pdr``
+     - unbounded, 22 s
+   * - ``skid``
+     - ``irz_skid``
+     - order kept, nothing lost or repeated, at most 2 entries, ready exactly when the skid entry
+       is free, output held while stalled
+     - ``abc pdr``
+     - unbounded, under 1 s
+   * - ``rd_engine``
+     - ``irz_rd_engine`` with 2 ports, 2 IDs per port and 2 clients, each with a quota of 1 ID per
+       port, bursts of 1 to 4 beats, kill, SLVERR
+     - see below
+     - ``abc bmc3``
+     - bounded, 13 cycles from reset, about 50 s
+   * - ``wr_engine``
+     - ``irz_wr_engine`` with 1 port, 2 clients and 4 bursts outstanding, no records, kill
+     - AW form and region, W beat count, W after AW, kill and idle, reset (see below)
+     - ``abc bmc3``
+     - bounded, 14 cycles from reset, about 30 s
+   * - ``wr_engine_region``
+     - as ``wr_engine``
+     - as ``wr_engine``, and every strobed byte inside the burst's region
+     - ``abc bmc3``
+     - bounded, 10 cycles from reset, about 30 s
+
+The entries of the queue proofs carry their push number as data (one bit wider than the count), so
+a lost, repeated or reordered entry shows at the output.
+
+In the read engine proof the harness is the memory and both clients. The memory answers any owed
+burst of either ID of a port in any cycle, so IDs reorder and bursts interleave, and it may return
+SLVERR on any beat. It returns the beat address as data. The request address carries the client, the
+beat position and two watch bits: the harness marks one accepted request freely (a) and the next
+request of the same client (b). Because a is any request, the properties below hold for every
+burst.
+
+* Every beat is returned to the client that requested it.
+* A watched burst is returned once, after all its beats arrived, with its beats in address order,
+  ``last`` on beat ``len`` only, and ``err`` on every beat when any of its beats had SLVERR.
+* No beat of b is returned before the last beat of a, so bursts of one client return in request
+  order and none is lost or repeated.
+* No ARID is reused while the memory still owes beats on it, every AR is well formed and held while
+  stalled, and RREADY is high in every cycle after the first cycle out of reset.
+* While ``idle_o`` is high, the memory owes nothing and no watched burst is outstanding.
+* While reset is asserted, every ready and valid output is low.
+* Once a is returned and every beat of b has arrived, b is returned within 10 cycles while the
+  client is ready.
+
+The proof assumes what the engine's users guarantee: requests stay inside a 256-byte granule and are
+held until taken, and ``kill_i`` falls only after ``idle_o`` was high. The concurrent assertions at
+the end of ``irz_rd_engine`` check the same properties on every burst of every client against a
+model of the bursts in flight, with a return bound of ``NumClients + 8`` cycles.
+
+In the write engine proofs the harness is both clients, the command's region table and the AXI
+slave. Every field of a client beat is free, except that its region index is repeated in address bits
+61 and 60, so the region a burst was checked against can be found again from its AWADDR. The region
+table is free and changes only in reset or while ``kill_i`` and ``idle_o`` are both high. The slave
+takes W beats only of a burst whose AW it has taken, holds at most two such bursts and returns B,
+with any response, only for bursts it has whole. One byte lane, chosen freely and held for the whole
+trace, is watched, so the region property holds for every lane. The staging RAM wrapper is replaced
+by a model that keeps the low 65 bits of each word (the strobes and ``last`` of a beat, all of a B
+tag). The data bits above them reach no checked signal and read back as zero.
+
+* Every AW is an aligned INCR burst of 64-byte beats, AWLEN is at most 3, the burst stays inside
+  one 256-byte granule, and its region is valid.
+* WLAST is set on beat AWLEN of each burst and on no other beat.
+* No W beat is presented before its AW is queued, and WVALID is high within 4 cycles whenever a
+  taken AW still owes W beats, so a kill never leaves an AW without its W beats.
+* While ``idle_o`` is high, no AW or W is presented, no taken AW owes W beats and no B is owed.
+* While reset is asserted, every client ready, AWVALID and WVALID is low.
+* In ``wr_engine_region`` only: when a W beat strobes the watched byte, the byte address lies
+  between the base and the limit of the burst's region.
+
+``kill_i`` is free and falls only after ``idle_o`` was high. The bind module
+``irz_wr_engine_port_sva`` in ``dv/formal/wr_engine`` carries the concurrent form and is compiled
+into the write engine testbench. On every port it keeps the committed bursts in AW order and in W
+order and checks that every AW is the next committed burst, every strobed byte of a data beat is
+inside the region that burst was checked against, each burst has AWLEN + 1 W beats, W follows a
+taken AW within 4 cycles, and no data burst is open while the port is idle.
+
+Not proved
+~~~~~~~~~~
+
+* The read engine proof is bounded. ``abc pdr`` did not close it in a 12-minute run, and a BMC depth
+  of 14 takes several minutes. Thirteen cycles cover the first bursts after reset, about four cycles
+  past the first returned beat, so the return bound is not reached within the depth and is checked in
+  simulation only.
+* The error event (``err_valid_o``, ``err_o``), the quota counts, memory protocol errors and
+  progress of the request side are not part of the proof.
+* The write engine proofs are bounded. ``abc pdr`` did not close the properties without the
+  region check in a 3-minute run. With the region check each further BMC frame takes about three
+  times as long as the one before, so ``wr_engine_region`` stops at 10 cycles. That depth covers the first
+  bursts after reset, up to the first W beat of a 4-beat burst. ``wr_engine`` leaves the region
+  check out and reaches 14 cycles, which carries a 4-beat burst through its last W beat. Neither
+  depth wraps the 32-beat staging buffer or fills the AW queue. Those cases and bursts after the
+  first few are checked in simulation only.
+* Records, the second port, the error event and W beats taken before their AW are not part of
+  the write engine proofs.
+* The command queue rings have no proof yet.
+
+Each proof was shown to fail on a copy of the RTL with a one-line fault:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Fault
+     - Result
+   * - ``fifo``
+     - ``pop`` without ``out_valid_o``
+     - fails
+   * - ``fifo_ram``
+     - RAM read issued when the output stage is full
+     - fails
+   * - ``skid``
+     - skid entry dropped when the main register frees
+     - fails
+   * - ``rd_engine``
+     - kill frees every ID at once
+     - fails in cycle 5
+   * - ``rd_engine``
+     - every beat read from reorder bank 0
+     - fails in cycle 12
+   * - ``wr_engine_region``
+     - region limit compared with the lowest strobed byte of a beat instead of the highest
+     - fails in cycle 7
+   * - ``wr_engine``
+     - the kill marker staged as a beat, so a cut burst is committed
+     - fails in cycle 6
+   * - ``wr_engine``
+     - ``last`` staged as 1 on every beat
+     - fails in cycle 8
+
+Coverage
+--------
+
+Code coverage is collected by Verilator during ``make test``. Every testbench is built with
+``--coverage-line --coverage-user``, and each test writes its own coverage file to
+``<build dir>/coverage/<test>.dat``. ``make coverage`` merges the files of every test of that
+regression, unit and top-level, with ``verilator_coverage``, counts the points that lie in ``rtl/``
+and compares the totals with the requirement. The merged file (``build/coverage/merged.dat``) and
+the list of missed points (``build/coverage/misses.txt``) are kept, and annotated sources can be
+produced from the merged file with ``verilator_coverage --annotate``. ``make perf`` builds without
+coverage, so its cycle counts are not affected.
+
+Coverage is taken from the test regression itself because a second regression would not fit in
+the CI time. Instrumentation makes the generated C++ of the top-level testbench about 40% larger.
+Most of that is two functions that register the coverage points, which compile without optimization
+(see the build and check flow document).
+
+Points
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Verilator point
+     - Placed on
+     - Counted as
+   * - line, label ``block``
+     - every block of procedural statements
+     - the source lines of the block's own statements
+   * - line, labels ``if``, ``elsif``, ``else``
+     - each arm of an ``if ... else if`` chain
+     - one branch, and the lines of the arm's own statements
+   * - line, label ``case``
+     - each item of a ``case``, including ``default`` where it is written
+     - one branch, and the lines of the item's own statements
+   * - branch, labels ``if``, ``else``
+     - the two arms of an ``if`` outside a chain, the else arm also when the source has none
+     - one branch, and the lines of the arm's own statements
+   * - branch, labels ``cond_then``, ``cond_else``
+     - the two arms of a ``?:`` operator, also in continuous assignments
+     - one branch, and the line of the operator
+   * - user
+     - each ``cover property``
+     - a cover point when its label starts with ``cp_``
+
+A point of a module is counted once, with its counts summed over every instance and every test.
+A line is hit when one of the points that name it has a nonzero count, and a branch is hit when
+its count is nonzero. Continuous assignments other than ``?:`` carry no point, and neither toggle
+nor expression coverage is collected, so logic written as plain ``assign`` statements is not
+measured. A ``case`` without a ``default`` item has no point for the values that match no item.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage_exclusions.txt`` holds one exclusion per line: a file pattern, the lines (``n``,
+``n-m``, one point as ``n:column``, or ``synthesis-off`` for the regions inside
+```ifndef SYNTHESIS``), and the reason. Code is excluded only when it is not part of the netlist
+or cannot run in simulation, and never to reach the figure. An exclusion that matches no point
+fails the target, so that an entry does not outlive its code.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Reason
+   * - assertions and their helper logic inside ```ifndef SYNTHESIS``
+     - not part of the netlist, and the fail arm of an assertion is never taken in a passing run
+   * - the constant functions of ``irz_ram_sp`` and ``irz_ram_1r1w`` that choose the macro tiling
+     - they run only while parameters are elaborated, so their points never count
+
+Results
+~~~~~~~
+
+The target prints the figures of each file, the two totals beside the requirement and every
+cover point with its count, then ``N passed, M failed``. The line total, the branch total, each
+cover point that was never hit, each test without a coverage file and each unreadable line count
+as one failure. A miss whose name (``coverage_line``, ``coverage_branch``, the cover point or the
+test) is listed in ``dv/tests/known_failing.txt`` is printed as KNOWN-FAIL and does not fail the
+target, in the same way as a known failing test.
+
+The regression of ``make test`` (19 unit testbenches, the model self-check and 459 top-level
+cases, 766 passed) reached 99.8% of 6,263 lines and 99.1% of 2,754 branches in ``rtl/``, against the
+requirement of 90% (``make coverage``). 184 of the 194 cover points were hit. The ten that were
+not are listed in ``dv/tests/known_failing.txt`` with their reasons: no test fills all 128 read
+IDs of a port, resets during a data write, changes a weight while descriptors are pending or returns
+SLVERR on a data write of port 0. BOUNDS cannot be reached at the ports, because the descriptor
+check keeps every output region inside the address space, and B responses cannot return out of
+order, because the write engine uses one AWID per port.
+
+Instrumentation slows simulation, most in the testbenches with wide generate loops. The SpMV unit
+throughput case ran 147 seconds with coverage and 29 without it, in two runs on the same RTL whose
+machine load was not the same.

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import multiprocessing
 import os
 import sys
 import time
@@ -764,6 +765,7 @@ def write_list(path, lines, names, kept_first=False):
 
 
 def write_lists(folder, names, perf_names, future, variants):
+    import gen_cover
     import gen_future
     lines = []
     for seed, name in enumerate(names, 1):
@@ -771,6 +773,7 @@ def write_lists(folder, names, perf_names, future, variants):
         # performance targets are stated for a memory without ready stalls
         quiet = " +rd_stall=0 +wr_stall=0" if name.startswith("spmv_perf") else ""
         quiet += gen_future.EXTRA_PLUSARGS.get(name, "")
+        quiet += " " + gen_cover.PLUSARGS[name] if name in gen_cover.PLUSARGS else ""
         lines.append("%s +case=%s/%s +seed=%d%s\n" % (name, root, name, seed, quiet))
     for seed, (name, case_name, plusargs) in enumerate(variants, len(names) + 1):
         lines.append("%s +case=build/cases/%s +seed=%d %s\n" % (name, case_name, seed, plusargs))
@@ -785,6 +788,21 @@ def write_lists(folder, names, perf_names, future, variants):
             out.write("%s +case=build/cases/%s +seed=%d\n" % (name, name, seed))
 
 
+_SHARED = {}
+
+
+def _share(makers, only, out):
+    _SHARED.update(makers=makers, only=only, out=out)
+
+
+def _make(index):
+    case = _SHARED["makers"][index]()
+    if _SHARED["only"] and case.name not in _SHARED["only"]:
+        return case.name, False
+    case.write(_SHARED["out"])
+    return case.name, True
+
+
 def main():
     parser = argparse.ArgumentParser(description="write top-level cases")
     parser.add_argument("--out", default="build/cases")
@@ -797,6 +815,7 @@ def main():
                              "(implies every case)")
     args = parser.parse_args()
 
+    import gen_cover
     import gen_future
     makers = list(spmv_cases()) + list(queue_cases())
     perf = []
@@ -806,24 +825,27 @@ def main():
         perf += gen_future.command_perf_cases()
     makers += list(gen_future.spgemm_cases())
     makers += list(gen_future.landed_cases())
+    makers += list(gen_cover.cover_cases())
     future = []
     if args.future or args.lists:
         future = list(gen_future.future_cases())
     only = set(args.only.split(",")) if args.only else None
     names, perf_names, future_names, written = [], [], [], 0
     start = time.time()
-    for maker in makers + perf + future:
-        case = maker()
-        if maker in future:
-            future_names.append(case.name)
-        elif maker in perf:
-            perf_names.append(case.name)
-        else:
-            names.append(case.name)
-        if only and case.name not in only:
-            continue
-        case.write(args.out)
-        written += 1
+    everything = makers + perf + future
+    # every case seeds its own generator, so the cases are made in parallel
+    jobs = max(1, min(len(everything), int(os.environ.get("GEN_JOBS", os.cpu_count() or 1))))
+    context = multiprocessing.get_context("fork")
+    with context.Pool(jobs, initializer=_share, initargs=(everything, only, args.out)) as pool:
+        made = pool.imap(_make, range(len(everything)), chunksize=1)
+        for index, (name, was_written) in enumerate(made):
+            if index >= len(makers) + len(perf):
+                future_names.append(name)
+            elif index >= len(makers):
+                perf_names.append(name)
+            else:
+                names.append(name)
+            written += was_written
     every = names + perf_names + future_names
     assert len(set(every)) == len(every), "case names repeat"
     if args.lists:

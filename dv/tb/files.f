@@ -5,4 +5,5 @@ dv/tb/irz_tb_axi_rd.sv
 dv/tb/irz_tb_axi_wr.sv
 dv/tb/irz_tb_host.sv
 dv/tb/irz_tb_csr_check.sv
+dv/tb/irz_tb_cover.sv
 dv/tb/irz_tb.sv
