@@ -22,45 +22,72 @@ LINT_BUILDS := $(foreach c,$(COMMON_CELLS),$(c):-) \
                $(if $(TOP_LIST),irz_spgemm_top:$(TOP_LIST))
 ELAB_BUILDS := $(if $(TOP_LIST),irz_spgemm_top:$(TOP_LIST),$(LINT_BUILDS))
 
-.PHONY: help lint elab test test-unit perf mutants model synth clean
+.PHONY: help lint elab test test-unit perf coverage mutants model synth clean
 
 help:
-	@echo "targets: lint elab test test-unit UNIT=<name> perf mutants model synth TOP=<module> clean"
+	@echo "targets: lint elab test test-unit UNIT=<name> perf coverage mutants model synth TOP=<module> clean"
+
+# each shipped build is linted by its own target, so make runs them side by side
+LINT_JOBS ?= $(shell nproc)
+LINT_TOPS := $(foreach b,$(LINT_BUILDS),$(firstword $(subst :, ,$(b))))
+lint_list = $(lastword $(subst :, ,$(filter $(1):%,$(LINT_BUILDS))))
 
 lint:
-	@mkdir -p $(BUILD)/lint; pass=0; fail=0; \
-	for build in $(LINT_BUILDS); do \
-	  top=$${build%%:*}; list=$${build#*:}; log=$(BUILD)/lint/$$top.log; \
-	  files=$$($(PYTHON) dv/run_tests.py --list-files rtl/common.f $${list#-}); \
-	  if verilator -Wall --lint-only $(VLT) $$files --top-module $$top > $$log 2>&1 && \
-	     slang -f $(SLANG_ARGS) $$files --top $$top >> $$log 2>&1; then \
+	@mkdir -p $(BUILD)/lint; rm -f $(BUILD)/lint/*.result
+	@$(MAKE) -s -k -j $(LINT_JOBS) $(addprefix lint-one-,$(LINT_TOPS)) > /dev/null 2>&1; \
+	pass=0; fail=0; \
+	for top in $(LINT_TOPS); do \
+	  if grep -q PASS $(BUILD)/lint/$$top.result 2> /dev/null; then \
 	    echo "PASS  lint $$top"; pass=$$((pass + 1)); \
 	  else \
-	    echo "FAIL  lint $$top ($$log)"; fail=$$((fail + 1)); \
+	    echo "FAIL  lint $$top ($(BUILD)/lint/$$top.log)"; fail=$$((fail + 1)); \
 	  fi; \
 	done; \
 	echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
 
-# the gather directory's reset loops exceed read_slang's default unroll tally, so it is raised
-# slang drives undriven bits with x, so they show as x constants on module-level connections
-# check takes time in the square of a cell's width, and the flop arrays of the design give bitwise
-# cells of up to 32,768 bits. Such cells of 256 bits or more are split into single-bit gates
-# first, which keeps every driver, load and loop.
-ELAB_WIDE := t:\$$mux t:\$$bwmux t:\$$demux %u %u r:WIDTH>=256 %i
-ELAB_WIDE_LOGIC := t:\$$and t:\$$or t:\$$xor t:\$$xnor t:\$$not %u %u %u %u r:Y_WIDTH>=256 %i
+lint-one-%:
+	@list=$(call lint_list,$*); log=$(BUILD)/lint/$*.log; \
+	files=$$($(PYTHON) dv/run_tests.py --list-files rtl/common.f $${list#-}); \
+	if verilator -Wall --lint-only $(VLT) $$files --top-module $* > $$log 2>&1 && \
+	   slang -f $(SLANG_ARGS) $$files --top $* >> $$log 2>&1; then \
+	  echo PASS > $(BUILD)/lint/$*.result; \
+	else \
+	  echo FAIL > $(BUILD)/lint/$*.result; \
+	fi
+
+# the reset loops of the larger flop arrays exceed read_slang's default unroll tally, so it is raised
+# read_slang keeps one module per instance, so check runs module by module and never holds the
+# whole design at once
+# slang drives undriven bits with x, so they show as x constants on module-level connections, on
+# the ports of instances and on buffer inputs
+# an instance input left open is a port missing from its cell, which check cannot see without a
+# flat netlist, so the netlist is searched for it
+ELAB_READ := read_slang --keep-hierarchy -D SYNTHESIS --ignore-assertions --unroll-limit=65536
+ELAB_SCRIPT := rtl/lint/elab.ys
+ELAB_UNDRIVEN := /^  cell / { watched = $$2 == "$$buf" || $$2 !~ /^\$$/ } \
+                 /^  connect / || (watched && /^    connect /)
+ELAB_OPEN := FNR == NR { if (/^module /) module = $$2; \
+                         if (/^  wire .*input [0-9]+ /) inputs[module] = inputs[module] " " $$NF; next } \
+             /^  cell / && $$2 !~ /^\$$/ { type = $$2; name = $$3; split("", connected) } \
+             /^    connect / { connected[$$2] = 1 } \
+             /^  end/ && type != "" { count = split(inputs[type], ports, " "); \
+                                      for (i = 1; i <= count; i++) \
+                                        if (!(ports[i] in connected)) print "open input " ports[i] " of " name; \
+                                      type = "" }
 
 elab:
 	@mkdir -p $(BUILD)/elab; pass=0; fail=0; \
 	for build in $(ELAB_BUILDS); do \
 	  top=$${build%%:*}; list=$${build#*:}; log=$(BUILD)/elab/$$top.log; il=$(BUILD)/elab/$$top.il; \
 	  files=$$($(PYTHON) dv/run_tests.py --list-files rtl/common.f $${list#-}); \
-	  if ! yosys -q -l $$log -p "read_slang -D SYNTHESIS --ignore-assertions --unroll-limit=65536 $$files --top $$top; \
-	      hierarchy -check -top $$top; proc; flatten; opt_clean; write_rtlil $$il; \
-	      select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
-	      simplemap $(ELAB_WIDE); simplemap $(ELAB_WIDE_LOGIC); check -assert" > /dev/null 2>&1; then \
-	    echo "FAIL  elab $$top: latch, loop, multiple driver or read error ($$log)"; fail=$$((fail + 1)); \
-	  elif grep -E "^  connect .*[0-9]+'[01xz]*x" $$il >> $$log; then \
+	  if ! yosys -q -l $$log -p "$(ELAB_READ) $$files --top $$top; hierarchy -check -top $$top; \
+	      proc -noopt; write_rtlil $$il; script $(ELAB_SCRIPT)" > /dev/null 2>&1; then \
+	    echo "FAIL  elab $$top: latch, loop, multiple driver, undriven net or read error ($$log)"; \
+	    fail=$$((fail + 1)); \
+	  elif awk '$(ELAB_UNDRIVEN)' $$il | grep -E "[0-9]+'[01xz]*x" >> $$log; then \
 	    echo "FAIL  elab $$top: undriven bits ($$log)"; fail=$$((fail + 1)); \
+	  elif awk '$(ELAB_OPEN)' $$il $$il | grep . >> $$log; then \
+	    echo "FAIL  elab $$top: open instance inputs ($$log)"; fail=$$((fail + 1)); \
 	  else \
 	    echo "PASS  elab $$top: no latch, loop, undriven or multiply driven net"; \
 	    pass=$$((pass + 1)); \
@@ -68,8 +95,9 @@ elab:
 	done; \
 	echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
 
+# the regression also leaves the coverage files that make coverage reads
 test:
-	@$(PYTHON) dv/run_tests.py
+	@$(PYTHON) dv/run_tests.py --coverage
 
 test-unit:
 	@[ -n "$(UNIT)" ] || { echo "usage: make test-unit UNIT=<name>"; exit 1; }
@@ -78,6 +106,10 @@ test-unit:
 # performance cases, run outside CI
 perf:
 	@$(PYTHON) dv/run_tests.py --perf
+
+# figures of the coverage files that the last make test left
+coverage:
+	@$(PYTHON) dv/coverage.py
 
 mutants:
 	@$(PYTHON) dv/mutants/run_mutants.py
@@ -96,6 +128,36 @@ model:
 	  fi; \
 	done; \
 	echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
+
+# proofs of dv/formal/*/*.sby, two at a time; a proof that does not finish in FORMAL_TIMEOUT
+# seconds fails
+FORMAL_JOBS ?= 2
+FORMAL_TIMEOUT ?= 240
+FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*/*.sby)))
+
+.PHONY: formal
+
+formal:
+	@mkdir -p $(BUILD)/formal; rm -f $(BUILD)/formal/*.result
+	@$(MAKE) -s -k -j $(FORMAL_JOBS) $(addprefix formal-one-,$(FORMAL_PROOFS)) > /dev/null 2>&1; \
+	pass=0; fail=0; \
+	for name in $(FORMAL_PROOFS); do \
+	  if grep -q PASS $(BUILD)/formal/$$name.result 2> /dev/null; then \
+	    echo "PASS  formal $$name"; pass=$$((pass + 1)); \
+	  else \
+	    echo "FAIL  formal $$name ($(BUILD)/formal/$$name.log)"; fail=$$((fail + 1)); \
+	  fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
+
+formal-one-%:
+	@sby=$$(ls dv/formal/*/$*.sby); log=$(BUILD)/formal/$*.log; \
+	if timeout $(FORMAL_TIMEOUT) sby -f -d $(BUILD)/formal/$* $$sby > $$log 2>&1 && \
+	   grep -q "DONE (PASS" $$log; then \
+	  echo PASS > $(BUILD)/formal/$*.result; \
+	else \
+	  echo FAIL > $(BUILD)/formal/$*.result; \
+	fi
 
 # synthesis of one module through the reference flow, reporting setup slack at the slow corner;
 # PARAMS="Name value ..." overrides top-level parameters; the block array does not map flat in

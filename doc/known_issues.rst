@@ -12,9 +12,12 @@ Features not in this build
 
    * - Item
      - Reason
-   * - coverage, formal and ``make pnr``
-     - Not run, although every unit now runs at the top level. No coverage figure, SymbiYosys proof or
-       layout exists for this build.
+   * - ``make pnr``
+     - Not run. No layout, routed netlist or gate-level test exists for this build.
+   * - Formal proofs not written
+     - The command queue rings (one record per committed descriptor, in order), the accumulator's
+       hazard tracker and the B cache's pinning have no SymbiYosys proof. They are checked by
+       assertions and tests in simulation only.
 
 Targets
 -------
@@ -76,10 +79,11 @@ Weaknesses
    * - B cache size in flops
      - The valid and filled bits, pin counts and recency matrices are about 15,800 flops at the
        default size. Tags and keys are in RAM macros.
-   * - Synthesis not run or not finished
-     - The SpMV path stopped in the flow's ``check`` pass after more than an hour (the gather
-       directory's wide cells), and the block array level was still in ABC when it was stopped, so
-       neither has a slack. The accumulator's figure predates its SPMM drain mode.
+   * - SpMV path synthesis
+     - The SpMV path has no slack, cell count or area. Its first run stopped in the flow's ``check``
+       pass after more than an hour, on multiplexers of up to 25,600 bits in the gather directory. The
+       directory now keeps its flops per line and per set, and the second run passed every ``check``
+       but was stopped in ABC technology mapping of the scaling lanes at the end of the working time.
    * - Output assembler and dispatcher flop arrays
      - Each holds one four-entry flop array just over the flow's 4,096-bit memory limit (the value
        queue, 4 x 1,089, and the held jobs, 4 x 1,068), so their synthesis runs raise the limit to
@@ -102,9 +106,33 @@ Weaknesses
        30-minute aim. ``make elab`` takes 22 minutes on one core and runs beside lint and test. The
        test target holds 445 top-level cases, and every mutant row builds its unit testbench from an
        empty folder.
-   * - Elaboration memory
-     - ``make elab`` splits wide cells before Yosys's ``check`` to save time, and its peak memory is
-       about 10 GB on the whole top.
+   * - Elaboration cost
+     - ``make elab`` keeps the hierarchy that slang gives, which is one module per instance, so the
+       256 FMA lanes are still checked 256 times. A run on the whole top took 6.6 minutes and 3.4 GB
+       on a lightly loaded machine.
+   * - Cover points not hit
+     - Ten of the 194 cover points of the top-level testbench are not hit by ``make test`` and are
+       listed in ``dv/tests/known_failing.txt``. No test fills all 128 read IDs of a port, resets
+       during a data write, changes a weight while descriptors are pending or returns SLVERR on a data
+       write of port 0. BOUNDS is not reachable at the ports, and B responses cannot return out of
+       order with one AWID per port.
+   * - Simulation time with coverage
+     - ``make test`` builds with coverage, which slows simulation most in testbenches with wide
+       generate loops, such as the gather directory's per-line logic in the SpMV unit testbench.
+   * - Bounded formal proofs
+     - The read engine proof is bounded at 13 cycles, the write engine's at 14 cycles and its byte
+       region proof at 10 cycles, because abc pdr did not finish within the time of ``make formal``.
+       The depths carry a four-beat burst through, but wrap no staging buffer and fill no queue. The
+       read engine's return bound (a burst at the head of a ready client returns within
+       NumClients + 8 cycles) is checked in simulation only.
+   * - Write bursts without strobes
+     - The region check of the write engine looks at strobed bytes only, so a burst whose strobes
+       are all zero is issued even when its address lies outside the region. Nothing is written, but
+       the address leaves the block.
+   * - Block array group buffers
+     - The two group buffers of the block array (2 x 16 x 1,033 bits) are flops outside a RAM
+       wrapper, read by four 32-to-1 multiplexers. They pass synthesis as a packed array, not as an
+       inferred memory.
    * - Write engine B reordering
      - The write engine uses one AWID per port, so B responses return in order and reordering across
        IDs is not exercised.
@@ -115,17 +143,19 @@ Weaknesses
    * - Read engine model check
      - The Murphi model leaves out error responses, per-bank arbitration and cycle timing, and runs
        close to its five-minute limit on a loaded machine.
-   * - SpMV path timing and size
-     - Not synthesized. The gather directory does a four-port read-modify-write in one cycle, and a
-       context can be picked in the cycle its sum returns. ``irz_spmv_unit.sv`` is 643 lines, past the
-       split guideline, because the split came with the SpMV design that was not adopted.
+   * - SpMV path timing
+     - Not timed. The gather directory does a four-port read-modify-write of its sets in one cycle,
+       and a context can be picked in the cycle its sum returns.
    * - SpMV path unit testbench
      - It uses a behavioral block array with integer-valued data, so rounding is checked only at the
        top level against the reference model.
    * - Waived mutants
-     - m002, m026 and m037 are waived as equivalent by reasoning, not proved by eqy or mcy. Each
-       changes the reset value of a flop that every command start overwrites before it is read. Three
-       waivers exceed the requirements' limit of two.
+     - m026 and m037 are waived as equivalent by reasoning, which is the requirements' limit of two.
+       Each changes a value of a flop that every command start overwrites before it is read, and
+       neither is proved. The B cache alone is not equivalent under m026, because it accepts
+       k-groups before a command start, and only a proof that includes the metadata fetcher would
+       hold. The eqy run on the SPMM source for m037 proved 173 partitions and did not finish two
+       of them in 11 minutes. m002 is proved equivalent by eqy in ``make mutants``.
    * - SPMM throughput
      - SPMM runs one-row windows, so every k-group has one member and the block units see at most one
        B block per cycle (25% of their peak). When nb is below 13 the same C block recurs every nb

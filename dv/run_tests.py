@@ -28,9 +28,11 @@ import subprocess
 import sys
 import time
 
+# code that runs once (constructors, coverage point tables) compiles without optimization; the
+# coverage table of the top alone is two functions of about 40,000 calls each
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wall", "--x-initial", "unique", "--x-assign",
-    "unique", "-Wno-fatal", "-j", "2", "-CFLAGS", "-O1"
+    "unique", "-Wno-fatal", "-j", "2", "-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_SLOW=-O0"
 ]
 
 
@@ -212,7 +214,29 @@ def run_group(command, cwd, output, timeout):
     return subprocess.CompletedProcess(command, process.returncode, stdout)
 
 
-def build(root, bench):
+def relative_source(root, token):
+    prefix = "+incdir+" if token.startswith("+incdir+") else ""
+    path = token[len(prefix):]
+    if os.path.isabs(path) and path.startswith(root + os.sep):
+        return prefix + os.path.relpath(path, root)
+    return token
+
+
+def use_compiler_cache(root):
+    """Let Verilator's makefiles compile through ccache, shared by every build and mutant copy."""
+    if not shutil.which("ccache"):
+        return
+    os.environ.setdefault("OBJCACHE", "ccache")
+    os.environ.setdefault("CCACHE_DIR", os.path.join(root, "build", "ccache"))
+    os.environ.setdefault("CCACHE_MAXSIZE", "20G")
+    os.environ["CCACHE_BASEDIR"] = root
+    os.environ["CCACHE_NOHASHDIR"] = "1"
+
+
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+
+
+def build(root, bench, coverage=False, make_jobs=2):
     name, top, filelist, _, build_dir = bench
     os.makedirs(build_dir, exist_ok=True)
     log_path = os.path.join(build_dir, "build.log")
@@ -225,14 +249,22 @@ def build(root, bench):
     seen = set()
     expand_filelist(root, "rtl/common.f", seen, files)
     expand_filelist(root, filelist, seen, files)
+    # sources are named relative to the root, so that the generated C++ of a mutant copy matches
+    # the original's and the compiler cache hits
+    files = [relative_source(root, token) for token in files]
     waivers = [
-        os.path.join(root, path)
-        for path in ("rtl/lint/verilator.vlt", "dv/lint/tb.vlt")
+        path for path in ("rtl/lint/verilator.vlt", "dv/lint/tb.vlt")
         if os.path.exists(os.path.join(root, path))
     ]
     # the top verilates the block unit once for its four instances (hier_block in its source)
     hierarchical = ["--hierarchical"] if name == "top" else []
-    command = (["verilator"] + VERILATOR_FLAGS + hierarchical +
+    flags = VERILATOR_FLAGS + (COVERAGE_FLAGS if coverage else [])
+    # smaller C++ functions cut the compile time of a unit bench by about a fifth, at the same
+    # simulation speed; the top keeps Verilator's default split
+    if name != "top":
+        flags = flags + ["--output-split-cfuncs", "1000"]
+    flags[flags.index("-j") + 1] = str(make_jobs)
+    command = (["verilator"] + flags + hierarchical +
                ["--top-module", top, "-Mdir", build_dir, "-o", "V" + top] + waivers + files)
     timeout = int(os.environ.get("BUILD_TIMEOUT", "1800"))
     start = time.time()
@@ -272,9 +304,17 @@ def last_line(text):
     return ""
 
 
-def run_test(root, bench, test):
+def run_test(root, bench, test, coverage=False):
     _, top, _, _, build_dir = bench
     name, plusargs = test
+    if coverage:
+        coverage_dir = os.path.join(os.path.abspath(build_dir), "coverage")
+        os.makedirs(coverage_dir, exist_ok=True)
+        # a test that stops early writes no file, so the one of an earlier run must not stay
+        coverage_file = os.path.join(coverage_dir, name + ".dat")
+        if os.path.exists(coverage_file):
+            os.remove(coverage_file)
+        plusargs = plusargs + ["+verilator+coverage+file+" + coverage_file]
     seed = "1"
     for arg in plusargs:
         if arg.startswith("+seed="):
@@ -327,6 +367,79 @@ def run_python(root, build_root, name, script):
     return status, time.time() - start, log_path
 
 
+def build_order(selected):
+    """Longest builds first, by the last build time, with the top-level bench ahead of all."""
+    def seconds(item):
+        bench = item[0]
+        if bench[0] == "top":
+            return float("inf")
+        path = os.path.join(bench[4], "build-seconds.txt")
+        try:
+            with open(path) as handle:
+                return float(handle.read().strip() or 0)
+        except (OSError, ValueError):
+            return 0.0
+    return sorted(selected, key=seconds, reverse=True)
+
+
+def run_all(root, build_root, selected, model_tests, results, jobs, coverage):
+    """Run the model scripts and the builds side by side. The tests of a bench start as soon as
+    its build is done, and the top-level tests also wait for the generated cases."""
+    # the top build is on the critical path and ends last, so it may use every core
+    top_jobs = max(2, jobs)
+    gate = {"cases": not any(name == "model_gen_cases" for name, _ in model_tests),
+            "cases_ok": True, "held": []}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        pending = {}
+        for name, script in model_tests:
+            pending[pool.submit(run_python, root, build_root, name, script)] = ("model", name)
+        for bench, tests in build_order(selected):
+            if not tests:
+                results[bench[0] + ":(none)"] = ("missing", 0.0, bench[3])
+                print("FAIL        %-40s no tests in %s" % (bench[0], bench[3]))
+                continue
+            make_jobs = top_jobs if bench[0] == "top" else 2
+            pending[pool.submit(build, root, bench, coverage, make_jobs)] = ("build", bench,
+                                                                           tests)
+
+        def start_tests(bench, tests):
+            for test in tests:
+                pending[pool.submit(run_test, root, bench, test, coverage)] = ("test", test[0])
+
+        while pending:
+            done, _ = concurrent.futures.wait(pending,
+                                              return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                kind = pending.pop(future)
+                if kind[0] == "model":
+                    results[kind[1]] = future.result()
+                    if kind[1] == "model_gen_cases":
+                        gate["cases"] = True
+                        gate["cases_ok"] = results[kind[1]][0] == "pass"
+                        for bench, tests in gate["held"]:
+                            if gate["cases_ok"]:
+                                start_tests(bench, tests)
+                            else:
+                                for test in tests:
+                                    results[test[0]] = ("no_cases", 0.0, "")
+                        gate["held"] = []
+                elif kind[0] == "build":
+                    bench, tests = kind[1], kind[2]
+                    if not future.result():
+                        for test in tests:
+                            results[test[0]] = ("build_error", 0.0,
+                                                os.path.join(bench[4], "build.log"))
+                    elif bench[0] == "top" and not gate["cases"]:
+                        gate["held"].append((bench, tests))
+                    elif bench[0] == "top" and not gate["cases_ok"]:
+                        for test in tests:
+                            results[test[0]] = ("no_cases", 0.0, "")
+                    else:
+                        start_tests(bench, tests)
+                else:
+                    results[kind[1]] = future.result()
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__,
                                      formatter_class=argparse.RawDescriptionHelpFormatter)
@@ -338,6 +451,9 @@ def main():
     parser.add_argument("--results", help="write per-test results as JSON")
     parser.add_argument("--perf", action="store_true",
                         help="run the performance cases of dv/tests/perf_tests.txt")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line and user coverage and keep a coverage file per "
+                             "test in <build dir>/coverage")
     parser.add_argument("--list-files", nargs="+", metavar="LIST",
                         help="print the flattened source files of these .f lists and exit")
     args = parser.parse_args()
@@ -351,6 +467,7 @@ def main():
         print(" ".join(files))
         return 0
     build_root = os.path.abspath(args.build_root or os.path.join(root, "build"))
+    use_compiler_cache(root)
     known = {} if args.perf else read_known_failing(root)
     selected = []
     for bench in benches(root, build_root, args.perf):
@@ -376,30 +493,12 @@ def main():
         model_tests.append(("model_self_check",
                             ["dv/model/check_model.py", os.path.join("build", "model", "cases")]))
     if any(bench[0] == "top" for bench, _ in selected):
+        perf_names = {t[0] for t in read_tests(os.path.join(root, PERF_TESTS))}
+        needs_perf = args.perf or bool(perf_names & set(args.test))
         model_tests.append(("model_gen_cases",
-                            ["dv/model/gen_cases.py", "--out", os.path.join("build", "cases"),
-                             "--perf"]))
-    for name, script in model_tests:
-        results[name] = run_python(root, build_root, name, script)
-    if results.get("model_gen_cases", ("pass",))[0] != "pass":
-        selected = [item for item in selected if item[0][0] != "top"]
-    jobs = jobs_from_env()
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        built = dict(zip([b[0] for b, _ in selected],
-                         pool.map(lambda item: build(root, item[0]), selected)))
-        futures = {}
-        for bench, tests in selected:
-            if not tests:
-                results[bench[0] + ":(none)"] = ("missing", 0.0, bench[3])
-                print("FAIL        %-40s no tests in %s" % (bench[0], bench[3]))
-                continue
-            for test in tests:
-                if not built[bench[0]]:
-                    results[test[0]] = ("build_error", 0.0, os.path.join(bench[4], "build.log"))
-                    continue
-                futures[pool.submit(run_test, root, bench, test)] = test[0]
-        for future in concurrent.futures.as_completed(futures):
-            results[futures[future]] = future.result()
+                            ["dv/model/gen_cases.py", "--out", os.path.join("build", "cases")] +
+                            (["--perf"] if needs_perf else [])))
+    run_all(root, build_root, selected, model_tests, results, jobs_from_env(), args.coverage)
     for name in sorted(missing):
         results[name] = ("missing", 0.0, "")
 
