@@ -102,10 +102,12 @@ Weaknesses
        test runner therefore builds the top a second time from an empty folder when the first build
        fails, which costs one more build whenever it happens.
    * - CI run time
-     - A full ``.ci/run`` takes 44 minutes on eight cores (lint 3, test 21, mutants 20), past the
-       30-minute aim. ``make elab`` takes 22 minutes on one core and runs beside lint and test. The
-       test target holds 445 top-level cases, and every mutant row builds its unit testbench from an
-       empty folder.
+     - The last full ``.ci/run`` in a fresh clone took about 71 minutes on eight cores, past the
+       30-minute aim, while a synthesis run beside it filled the machine's memory during the mutant
+       rows. Its targets took about 2 minutes (lint), 27 (test, of which 14 are the top-level build
+       with coverage), 1 (coverage), 40 (mutants) and 3 (formal), with ``elab`` beside them. The
+       compiler cache hit only 29% of the mutant rows' compiles, because Verilator regenerates most
+       of a testbench's C++ when one module changes. A run on an idle machine has not been measured.
    * - Elaboration cost
      - ``make elab`` keeps the hierarchy that slang gives, which is one module per instance, so the
        256 FMA lanes are still checked 256 times. A run on the whole top took 6.6 minutes and 3.4 GB

@@ -918,7 +918,7 @@ test) is listed in ``dv/tests/known_failing.txt`` is printed as KNOWN-FAIL and d
 target, in the same way as a known failing test.
 
 The regression of ``make test`` (19 unit testbenches, the model self-check and 459 top-level
-cases, 766 passed) reached 99.8% of 6,263 lines and 99.1% of 2,754 branches in ``rtl/``, against the
+cases, 766 passed) reached 99.8% of 6,238 lines and 99.1% of 2,734 branches in ``rtl/``, against the
 requirement of 90% (``make coverage``). 184 of the 194 cover points were hit. The ten that were
 not are listed in ``dv/tests/known_failing.txt`` with their reasons: no test fills all 128 read
 IDs of a port, resets during a data write, changes a weight while descriptors are pending or returns

@@ -398,7 +398,9 @@ def run_all(root, build_root, selected, model_tests, results, jobs, coverage):
                 results[bench[0] + ":(none)"] = ("missing", 0.0, bench[3])
                 print("FAIL        %-40s no tests in %s" % (bench[0], bench[3]))
                 continue
-            make_jobs = top_jobs if bench[0] == "top" else 2
+            # a mutant copy runs with one job, so its build compiles one file at a time and eight
+            # copies side by side stay within the machine's memory
+            make_jobs = top_jobs if bench[0] == "top" else min(2, jobs)
             pending[pool.submit(build, root, bench, coverage, make_jobs)] = ("build", bench,
                                                                            tests)
 

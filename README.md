@@ -102,10 +102,10 @@ Each figure names the make target that measured it. Targets are those of the req
 | CONVERT CSR to BCSR4, FP64, same matrix | 1.004 (334,328 cycles) | reported beside the FP32 figure | `make perf` (test `convert_perf_fp64_8192`) |
 | AXPY FP32, 2^20 + 3 elements, elements per cycle | 15.8 (66,299 cycles) | one beat of x and y per cycle (16) | `make perf` (test `axpy_fp32_1048579`) |
 | DOT FP32, 2^20 + 3 elements, elements per cycle | 0.333 (3,146,232 cycles) | the sum path (one per 3 cycles) | `make perf` (test `dot_perf_fp32_1048579`) |
-| top-level simulation speed on `spmv_perf_fp32_8192` | about 2,470 cycles per second (280 before the FMA lanes were evaluated by stage) | at least 2,000 | `make perf` |
+| top-level simulation speed on `spmv_perf_fp32_8192` | about 2,470 cycles per second (280 before the FMA lanes were evaluated by stage), measured before the gather directory kept its flops per line and not measured since | at least 2,000 | `make perf` |
 | self-checking tests: nineteen unit testbenches, the model self-check and 459 top-level cases against the reference model | 766 passed, 0 failed | all pass | `make test` |
 | mutants (41 rows over seventeen units) | 38 killed, 1 proved equivalent by eqy, 2 survivors waived with their reasons | every row killed or justified, at most two waived | `make mutants` |
-| line and branch coverage of `rtl/` over the regression | 99.8% of 6,263 lines, 99.1% of 2,754 branches; 184 of 194 cover points hit, the other ten listed in `dv/tests/known_failing.txt` | 90%, and the test plan's cover points | `make coverage` after `make test` |
+| line and branch coverage of `rtl/` over the regression | 99.8% of 6,238 lines, 99.1% of 2,734 branches; 184 of 194 cover points hit, the other ten listed in `dv/tests/known_failing.txt` | 90%, and the test plan's cover points | `make coverage` after `make test` |
 | formal proofs | FIFO, RAM FIFO and skid buffer unbounded; read engine bounded at 13 cycles, write engine at 14 and its byte region at 10 | | `make formal` |
 | `.ci/run` (lint, elab, test, mutants) on eight cores | 44 minutes (lint 3, test 21, mutants 20, with elab's 22 minutes beside lint and test), 819 checks passed, 0 failed | aim of 30 minutes | `.ci/run` |
 | read engine, beats per cycle per port at 300 + 100 cycles latency | 1.00 on each port | 1 | `make test-unit UNIT=rd_engine` (test `rd_rate_default_cfg`) |
