@@ -147,7 +147,8 @@ with ``OPT_FAST=-O1`` and ``OPT_SLOW=-O0`` and the waivers of ``rtl/lint/verilat
 coverage point tables) is not optimized, because the coverage table of the top-level testbench alone
 took more than 20 minutes to compile at ``-O1``. Unit testbenches add ``--output-split-cfuncs
 1000``, which cuts their compile time by about a fifth at the same simulation speed, and the
-top-level build, which ends last, compiles with ``TEST_JOBS`` jobs. Warnings are printed but do not
+top-level build, which ends last, compiles with ``TEST_JOBS`` jobs. A run with ``TEST_JOBS=1``, as
+in every mutant copy, compiles one file at a time. Warnings are printed but do not
 stop a test build, because ``make lint`` is the check that enforces them on the RTL. The top-level build adds ``--hierarchical``, so the block
 unit is verilated once for its four instances.
 
