@@ -148,13 +148,13 @@ def run_copy(row):
     if config:
         return run_proof(copy, config)
     results = os.path.join(copy, "build", "results.json")
-    # the copies share the compiler cache of the repository and build as make test does, so only
-    # the mutated code compiles
+    # the copies share the compiler cache of the repository; they build without coverage, whose
+    # larger compiles do not fit eight copies into the machine's memory
     env = dict(os.environ, TEST_JOBS="1")
     env.setdefault("CCACHE_DIR", os.path.join(ROOT, "build", "ccache"))
     with open(os.path.join(copy, "build-run.log"), "w") as log:
         subprocess.run([sys.executable, os.path.join(copy, "dv", "run_tests.py"), "--root", copy,
-                        "--test", row["test"], "--results", results, "--coverage"],
+                        "--test", row["test"], "--results", results],
                        cwd=copy, stdout=log, stderr=subprocess.STDOUT, env=env)
     if not os.path.exists(results):
         return "error", "runner gave no result"
