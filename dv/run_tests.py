@@ -36,6 +36,10 @@ VERILATOR_FLAGS = [
 ]
 
 
+GENERATED_CASES = "+case=build/cases/"
+CASES_DIR = GENERATED_CASES
+
+
 def jobs_from_env():
     if os.environ.get("TEST_JOBS"):
         return max(1, int(os.environ["TEST_JOBS"]))
@@ -140,11 +144,17 @@ def perf_fields(text):
     return fields
 
 
+def case_args(plusargs):
+    """Point the generated cases at this run's own case folder."""
+    return [CASES_DIR + arg[len(GENERATED_CASES):] if arg.startswith(GENERATED_CASES) else arg
+            for arg in plusargs]
+
+
 def perf_requirement(root, plusargs, name, fields):
     """Required ratio in percent: the line's own target, else the case script's perf_end."""
     if "target" in fields:
         return float(fields["target"].rstrip("%"))
-    for arg in plusargs:
+    for arg in case_args(plusargs):
         if arg.startswith("+case="):
             script = os.path.join(root, arg[len("+case="):], "script.txt")
             if os.path.exists(script):
@@ -307,6 +317,7 @@ def last_line(text):
 def run_test(root, bench, test, coverage=False):
     _, top, _, _, build_dir = bench
     name, plusargs = test
+    plusargs = case_args(plusargs)
     if coverage:
         coverage_dir = os.path.join(os.path.abspath(build_dir), "coverage")
         os.makedirs(coverage_dir, exist_ok=True)
@@ -469,6 +480,10 @@ def main():
         print(" ".join(files))
         return 0
     build_root = os.path.abspath(args.build_root or os.path.join(root, "build"))
+    # generated cases live in the build folder of the run, so runs in other folders never share
+    global CASES_DIR
+    build_rel = os.path.relpath(build_root, root)
+    CASES_DIR = "+case=" + os.path.join(build_rel, "cases") + "/"
     use_compiler_cache(root)
     known = {} if args.perf else read_known_failing(root)
     selected = []
@@ -493,12 +508,12 @@ def main():
     model_tests = []
     if not args.test and not args.perf and args.unit in (None, "model"):
         model_tests.append(("model_self_check",
-                            ["dv/model/check_model.py", os.path.join("build", "model", "cases")]))
+                            ["dv/model/check_model.py", os.path.join(build_rel, "model", "cases")]))
     if any(bench[0] == "top" for bench, _ in selected):
         perf_names = {t[0] for t in read_tests(os.path.join(root, PERF_TESTS))}
         needs_perf = args.perf or bool(perf_names & set(args.test))
         model_tests.append(("model_gen_cases",
-                            ["dv/model/gen_cases.py", "--out", os.path.join("build", "cases")] +
+                            ["dv/model/gen_cases.py", "--out", os.path.join(build_rel, "cases")] +
                             (["--perf"] if needs_perf else [])))
     run_all(root, build_root, selected, model_tests, results, jobs_from_env(), args.coverage)
     for name in sorted(missing):
