@@ -18,3 +18,5 @@ rtl/cmd/irz_cmd_proc.sv
 dv/unit/cmd_proc/cmd_proc_apb_if.sv
 dv/unit/cmd_proc/cmd_proc_tb_pkg.sv
 dv/unit/cmd_proc/cmd_proc_tb.sv
+dv/formal/cmd_proc/irz_cmd_ring_sva.sv
+dv/formal/cmd_proc/irz_cmd_ring_bind.sv
