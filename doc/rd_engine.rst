@@ -5,15 +5,17 @@ The read engine (``irz_rd_engine``) connects the read clients of the datapath to
 ports. Each client is a valid/ready channel that asks for one burst of 1 to 4 beats inside a 256-byte
 granule and receives the beats of its bursts in request order. The engine keeps 128 IDs per port
 (``Cfg.RdIds``) outstanding, puts R beats into a reorder buffer and returns each burst whole once all
-its beats are in. It holds no per-command state other than kill.
+its beats are in. An AXI ID is held only until the last beat of its burst arrives. The burst's data
+waits in a reorder slot, which is allocated together with the ID but held until the client has read
+the burst. The engine holds no per-command state other than kill.
 
 The engine is built from three modules:
 
 * ``irz_rd_engine`` instantiates one client stage per client and one port stage per AXI port, and
   merges error events and the idle flag.
 * ``irz_rd_engine_client`` holds the request queue, the order FIFO and the return path of one client.
-* ``irz_rd_engine_port`` holds the issue arbiter, the ID table, the quota counters, the address RAM and
-  the reorder buffer of one port.
+* ``irz_rd_engine_port`` holds the issue arbiter, the ID table, the slot table, the quota counters, the
+  address RAM and the reorder buffer of one port.
 
 Ports
 -----
@@ -81,41 +83,106 @@ Issue
 
 Each client stage has a two-entry request queue. Its head goes to the port named by the address. A
 port grants one client per cycle by round robin among the clients whose head targets it, whose order
-FIFO has room and which are below their quota on that port, provided that the port has a free ID and
-its AR register slice can take the request. The granted request takes the ID, its burst fields are
-written into the ID table, its address into the address RAM, and (port, ID, len) is pushed into the
-client's order FIFO. ARVALID follows one cycle later. Each port issues at most one AR per cycle, and
+FIFO has room, which are below their ID quota on that port and which may take a slot (see below),
+provided that the port has a free ID and a free slot and its AR register slice can take the request.
+The granted request takes both. Its burst fields and slot number are written into the ID table, its
+address into the address RAM, and (port, slot, len) is pushed into the client's order FIFO. ARVALID
+follows one cycle later. Each port issues at most one AR per cycle, and
 each client at most one request per cycle, so requests of one client are issued in order. A client
 whose head waits on its quota or on a full port holds back its later requests too.
 
-The free ID is kept in a register, taken from the lowest clear bit of the busy vector. When it is
-used, the next candidate is the lowest clear bit other than the one just taken, so a new ID is ready
-in every cycle.
+The free ID and the free slot are each kept in a register, taken from the lowest clear bit of their
+busy vector. When they are used, the next candidate is the lowest clear bit other than the one just
+taken, so a new ID and slot are ready in every cycle.
 
-ID use and quotas
------------------
+IDs, slots and quotas
+---------------------
 
-An ID is busy from its AR until the client reads the last beat of the burst out of the reorder buffer,
-so an ID is never reused while the memory owes beats on it or while its data waits in the buffer.
-Each port entry holds busy, discard, done and error flags, the beat count, the burst length and the
-owning client.
+An ID is busy from its AR until the last beat of its burst has arrived, so an ID is never reused
+while the memory owes beats on it. It is free again in the cycle after that beat is registered. An
+ID entry holds busy, discard and error flags, the beat count, the burst length, the slot and the
+owning client. A slot is busy from the AR until the client reads the last beat of the burst out of
+the reorder buffer. A slot entry holds busy, done and error flags. Because the data of a burst waits
+in its slot and not under its ID, a burst that waits behind an older burst of its client holds no
+ID. The ID hold is the memory latency and the slot hold is the latency plus the wait for the
+client's in-order return.
 
 Each client may hold at most ``irz_pkg::rd_quota(Cfg, client)`` IDs on each port. The quotas of the
 clients that can be active in one command sum to at most 128 per port at ``IrzDefaultCfg``, so a
 client below its quota always finds a free ID and a client that stalls holds only its own IDs. The
-rounding in ``rd_quota`` (at least 1 per client) makes the sums exceed ``Cfg.RdIds`` at
-``IrzTestCfg``. A client can then wait for a free ID even below its quota until another client
-returns one, which the unit tests exercise on purpose.
+ID count of a client is lowered one cycle after the ID is freed, because the owner is read from the
+ID table off the beat path.
+
+Slots are shared. Each client has a reserve of ``irz_pkg::rd_slot_reserve(Cfg, client)`` slots per
+port and a cap of ``irz_pkg::rd_slot_cap(Cfg, client)``. The reserves of all clients sum to at most
+the slot count, and the rest forms a shared pool. A client below its reserve may always take a slot,
+and a client at or past its reserve takes one from the shared pool while the pool has room and the
+client is below its cap. A client therefore always finds its reserve free, and a client that stalls
+keeps the others from the shared pool at most up to its cap. At ``IrzDefaultCfg`` every client
+reserves 1 slot and RdMetaIdx 11, which leaves 98 shared slots per port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Client
+     - ID quota
+     - Slot reserve
+     - Slot cap
+   * - RdMetaRow
+     - 1
+     - 1
+     - 4
+   * - RdMetaIdx
+     - 11
+     - 11
+     - 20
+   * - RdSpmvA0 to RdSpmvA3
+     - 24
+     - 1
+     - 30
+   * - RdGather0, RdGather1
+     - 6
+     - 1
+     - 8
+   * - RdYOld
+     - 8
+     - 1
+     - 8
+   * - RdMetaB, RdMetaBWalk
+     - 8
+     - 1
+     - 12
+   * - RdALoad
+     - 12
+     - 1
+     - 16
+   * - RdBcache0 to RdBcache3
+     - 22
+     - 1
+     - 30
+   * - RdConvert0, RdConvert1
+     - 48
+     - 1
+     - 64
+   * - RdVecX, RdVecY
+     - 48
+     - 1
+     - 64
+
+The rounding in ``rd_quota`` (at least 1 per client) makes the sums exceed ``Cfg.RdIds`` at
+``IrzTestCfg``, and there the slot reserves are 0 and all slots are shared. A client can then wait for
+a free ID or slot even below its quota until another client returns one, which the unit tests
+exercise on purpose.
 
 Arrivals
 --------
 
 An R beat is registered first. Its position in the burst is the ID's beat count, and the beat is
-written into the reorder bank of that position at the ID's address. The burst is done when the beat
-count reaches the length or RLAST arrives. The following are protocol errors of the memory:
+written into the reorder bank of that position at the ID's slot. The burst is done when the beat
+count reaches the length or RLAST arrives. The ID is then freed and the slot marked done. The
+following are protocol errors of the memory:
 
-* a beat whose ID is not busy;
-* a beat for a burst that is already done;
+* a beat whose ID is not busy, which includes a beat after the last beat of a burst;
 * RLAST on a beat other than the last, or missing on the last.
 
 Each is caught by an assertion. A burst that meets one is marked with an error like DECERR. A beat for
@@ -124,7 +191,7 @@ an ID that is not busy is dropped and reported with address 0.
 Reorder buffer
 --------------
 
-Each port has 128 entries of 4 beats of 64 bytes, placed in four ``irz_ram_1r1w`` banks by beat
+Each port has 128 slots of 4 beats of 64 bytes, placed in four ``irz_ram_1r1w`` banks by beat
 position. Each bank has its own round-robin arbiter over the clients, so one port returns beats to up
 to four clients in one cycle. When several clients wait on bursts of one port, the first cycle serves
 one of them from bank 0, the next serves it from bank 1 and another client from bank 0, and from then
@@ -157,10 +224,12 @@ Kill
 While ``kill_i`` is high, no request is accepted and no AR is issued. In the first cycle of kill:
 
 * every request queue, order FIFO, current burst and output FIFO is flushed;
-* every busy ID is marked for discard, and those whose bursts are already complete are freed;
-* every quota count is cleared.
+* every busy ID is marked for discard;
+* every slot is freed;
+* every ID, slot and shared-pool count is cleared.
 
-A discarded ID is freed when its last beat arrives, and its data is not written. ARs already in a
+A discarded ID is freed when its last beat arrives, and its data, done and error flags are not
+written, so its old slot can be reused at once. ARs already in a
 port's register slice still leave, because ARVALID cannot be withdrawn. ``idle_o`` rises 2 cycles
 after the R handshake of the last beat owed and stays low while any ID is busy. The command processor
 must hold ``kill_i`` until ``idle_o`` is high. An assumption in ``irz_rd_engine`` checks this.
@@ -168,8 +237,8 @@ must hold ``kill_i`` until ``idle_o`` is high. An assumption in ``irz_rd_engine`
 Idle
 ----
 
-``idle_o`` is high exactly when no ID is busy on any port, no R beat or error event is in the port
-pipeline, and no client holds a request, an order entry, a current burst, a bank read or an output
+``idle_o`` is high exactly when no ID or slot is busy on any port, no R beat, ID release or error event
+is in the port pipeline, and no client holds a request, an order entry, a current burst, a bank read or an output
 beat. It is a function of registered state only, so it is also high whenever nothing is outstanding
 outside a kill.
 
@@ -177,7 +246,7 @@ Throughput
 ----------
 
 A port sustains one R beat per cycle against 300 cycles of latency plus up to 100 of jitter, because
-its 128 IDs of 4 beats cover 512 cycles. This holds when the memory returns a ready burst within the
+its 128 IDs and slots of 4 beats cover 512 cycles. This holds when the memory returns a ready burst within the
 stated bound. A memory that serves ready bursts in random order lets some bursts wait far past 400
 cycles, and their IDs and the in-order return of their clients then hold the window. With such a
 memory model the rate test measured 0.90 beats per cycle per port. The testbench memory now serves
@@ -207,7 +276,10 @@ The invariants checked in every state are:
 Deadlock is checked as a state with no enabled rule. The run explored 1,241,545 states in 199
 seconds on 2 threads and found no error. It leaves out error responses (they only set a flag and do
 not change ownership or order), the per-bank arbitration, the lowest-free-ID choice (the model takes
-any free ID) and the cycle timing.
+any free ID) and the cycle timing. The model keeps an ID and its slot as one resource, held until the
+client has read the burst. The release of an ID at its last beat, the shared slot pool and the kill
+that frees every slot at once are not in the model. They are checked by the assertions of
+``irz_rd_engine_port``, the unit tests and the bounded proof in ``dv/formal/rd_engine`` (depth 13).
 
 The model settled these decisions:
 
@@ -275,3 +347,7 @@ low in reset.
    * - ``rd_random_default_cfg``
      - IrzDefaultCfg
      - random traffic with errors and one kill at full size
+   * - ``rd_slow_clients_default_cfg``
+     - IrzDefaultCfg
+     - clients that take one beat in 20 cycles, so data waits in slots while the IDs are reused, and
+       the slot caps of the active clients sum past the shared pool

@@ -3,8 +3,8 @@ SpMV path
 
 SPMV runs through two units. The metadata fetcher (irz_meta_fetch) streams the row pointers of A,
 checks them and issues one row record per block row. It also serves every column-index fetch of the
-row contexts and checks each index as it arrives. The SpMV path (irz_spmv_path) keeps 64 row contexts,
-16 for each block unit. A context owns one block row at a time, fetches its indices and A blocks,
+row contexts and checks each index as it arrives. The SpMV path (irz_spmv_path) keeps 128 row
+contexts, 32 for each block unit. A context owns one block row at a time, fetches its indices and A blocks,
 looks up its x blocks in the gather cache and feeds one product at a time to its block unit. When the
 last sum of the row returns, the row is scaled by alpha and beta and its y elements are written.
 
@@ -33,22 +33,31 @@ Structure
    * - irz_spmv_unit_idx_req
      - index requests of the contexts and their lookahead and beat reservations
    * - irz_spmv_unit_issue
-     - gather and staging reads of the picked block, product assembly and output queue
+     - x buffer and staging reads of the picked block, product assembly and output queue
    * - irz_spmv_unit_sum
      - running sums and the queue of finished rows
    * - irz_spmv_idx_buf
-     - lookahead buffer of the unit's contexts and the gather lookup of each index
+     - lookahead buffer of the unit's contexts, the gather lookup of each index and the x block of
+       each head entry
    * - irz_spmv_stage
      - A requests of the unit (RdSpmvA0 to RdSpmvA3) and the staging RAM
    * - irz_spmv_gather
      - gather cache directory, data banks and fills (RdGather0, RdGather1)
+   * - irz_scale
+     - scaling stage of SPMV and SPMM: command mode, lane input register, lane groups, result tags,
+       sticky flags, and the RdYOld and WrSpmvY channels of both commands
+   * - irz_scale_lanes
+     - one lane group, four alpha and beta FMA pairs and the INT8 lanes
    * - irz_spmv_scale
-     - alpha and beta scaling, old y reads (RdYOld), sticky flags
+     - old y reads and entry of finished rows into the lanes, scaled-row queue
    * - irz_spmv_ywrite
-     - y write coalescer (WrSpmvY)
+     - y write coalescer
+   * - irz_spmm_out, irz_spmm_out_old, irz_spmm_out_pack
+     - SPMM side of the scaling stage, described with SPMM
 
-The file lists are ``rtl/spmv/irz_meta_fetch.f`` and ``rtl/spmv/irz_spmv_path.f``. The path also needs
-the FP lanes of ``rtl/arith`` (irz_fma_fp32, irz_fma_fp64 and their submodules).
+The file lists are ``rtl/spmv/irz_meta_fetch.f`` and ``rtl/spmv/irz_spmv_path.f``. The path list
+includes ``rtl/spmv/irz_scale.f``, which holds the scaling stage with the FP lanes of ``rtl/arith``
+(irz_fma_fp32, irz_fma_fp64 and their submodules).
 
 Row records
 ~~~~~~~~~~~
@@ -66,17 +75,20 @@ Contexts
 
 The dispatcher gives each row with blocks to the first free context of the unit with the fewest rows
 in flight (lowest unit on a tie). Rows without blocks bypass the contexts and go straight to the
-scaling stage with a sum of +0.
+scaling stage with a sum of +0. Each unit has ``Cfg.SpmvCtxPerUnit`` contexts (32 at the default
+configuration, 4 in the test configuration).
 
 A context fetches its indices in requests that end at the next 256-byte granule of the index array or
 at the end of its row, at most ``Cfg.Lookahead`` indices each, and it reserves the lookahead entries
 before the request leaves. Each context has 2 ``Cfg.Lookahead`` entries (128 at the default
 configuration, 32 in the test configuration), so a full-granule request leaves at least 64 indices
 still queued, and indices run up to 128 blocks ahead of the product issue. Long requests keep the
-index traffic within the RdMetaIdx ID quota. Index beats return to the unit, which queues up to 64
-index beats and looks up one index per cycle in the gather cache and writes the cache slot, the x
-offset in the line and an edge-block flag into the context's ring in a 1R1W RAM. The head entry of
-every context sits in flops, together with an x-present bit that follows the fills.
+index traffic within the RdMetaIdx ID quota. The unit picks one context per cycle round-robin, but
+contexts with fewer than ``Cfg.Lookahead`` / 2 entries reserved go first, so the first request of a
+new row never waits behind the lookahead of the other contexts. Index beats return to the unit, which
+queues up to 64 index beats and looks up one index per cycle in the gather cache and writes the cache
+slot, the x offset in the line and an edge-block flag into the context's ring in a 1R1W RAM. The head
+entry of every context sits in flops, together with an x-present bit that follows the fills.
 
 A request is issued only while at least 8 beats of the unit's beat queue are unreserved, and it
 reserves its own beats (one to four). The reservation is counted in the cycle after the pick, so the
@@ -84,20 +96,26 @@ margin covers the request picked in between. A beat is released when its last in
 Every returning beat therefore finds room, and the fetcher never holds the shared beat delivery for
 a unit that has fallen behind.
 
-A values are requested per context in bursts of up to 4 beats inside one granule through the unit's
-A channel, and only when the staging words for the whole burst are free. The staging RAM of a unit
-holds ``Cfg.StageBlocksPerCtx`` 64-byte words per context (32 KB per unit at the default
-configuration). A word is the natural beat of the values array, so an FP32 block takes one word, an
-FP64 block two, and a word holds two BF16 or four INT8 blocks. A word is freed when the last block of
-the row that uses it has been read out. Responses are written in the order of the unit's tag queue,
-so a slow context never blocks the channel.
+As soon as the line of a head entry is filled, the unit reads the head's x block from the gather
+banks (one read per cycle, round-robin over the contexts) into a 1R1W buffer of one x block per
+context. The read unpins the line. A bank collision with another unit or a fill delays this copy and
+never the product issue.
 
-A context is ready when its head entry and its x line are present, the staging words of its next
-block have arrived and it has no product in flight. A context whose sum returns in the current cycle
-counts as having no product in flight unless that sum closes its row, because the next product reads
-the sum only after its multiply stages. Each unit picks one ready context per cycle
-round-robin. The pick reads the staging word (two consecutive words for FP64) and the gather bank in
-the next cycle and places the product in a 3-entry output queue.
+A values are requested per context in bursts of up to 4 beats inside one granule through the unit's
+A channel, and only when the staging words for the whole burst are free. Contexts with less than half
+of their staging words in use, such as a context at the start of a row, are picked first. The staging
+RAM of a unit holds ``Cfg.StageBlocksPerCtx`` 64-byte words per context (32 words, 64 KB per unit at
+the default configuration). A word is the natural beat of the values array, so an FP32 block takes
+one word, an FP64 block two, and a word holds two BF16 or four INT8 blocks. A word is freed when the
+last block of the row that uses it has been read out. Responses are written in the order of the
+unit's tag queue, so a slow context never blocks the channel.
+
+A context is ready when its head entry and its x block are present, the staging words of its next
+block have arrived and it has no product in flight. The ready vector is built from registered state
+only. A returning sum clears the context's in-flight flag for the next cycle, so the sum path of the
+block unit never reaches the pick in the cycle it returns. Each unit picks one ready context per cycle
+round-robin. The pick reads the staging word (two consecutive words for FP64) and the x buffer in the
+next cycle and places the product in a 3-entry output queue.
 
 Block array interface
 ~~~~~~~~~~~~~~~~~~~~~
@@ -142,11 +160,17 @@ recently looked-up unpinned way (an invalid way first). A lookup waits while eve
 pinned. One allocation per cycle is accepted, and its fill is issued on RdGather0 and RdGather1
 alternately.
 
-Each line updates its own valid bit, fill state, pin count and tag from the grants, reads and fills
-of the cycle, decoded against its own slot number, and each set updates its own recency matrix. A
-lookup reads the 8 tags, valid bits, unpinned bits and the recency matrix of its set as an and-or
-over the decoded set number. No cell of the directory is wider than one set, which keeps the
-synthesis checks of the flow short.
+A lookup reads the 8 tags, valid bits, unpinned bits and the recency matrix of its set as an and-or
+over the decoded set number, and its grant and slot leave in the same cycle. The grants are
+registered, and each line writes its valid bit, pin count and tag, and each set its recency matrix,
+from the registered grants in the next cycle. Reads and fills are written in the cycle they happen.
+This splits the four-port read-modify-write of the sets over two cycles. The directory flops
+therefore lag the grants by one cycle, and the lookups of that cycle see the registered grants laid
+over the set they read. A line allocated in the previous cycle is valid, not filled and compared
+against its new tag, a granted line counts as pinned, and a touched way is the most recent of its
+set. The units see exactly the grants, slots and fill state of a directory written in the grant
+cycle. No cell of the directory is wider than one set, which keeps the synthesis checks of the flow
+short.
 
 Line data is kept in 16 single-port banks of 128 bits. A line lies in the four banks of one bank
 group chosen by the two low set bits, so banks are interleaved on x-block address bits [7:4]. A fill
@@ -156,14 +180,38 @@ unit (two for FP64), and a read that collides is retried in the next cycle.
 Scaling and y writes
 ~~~~~~~~~~~~~~~~~~~~
 
+SPMV and SPMM share one scaling stage (irz_scale), because only one command runs at a time. It holds
+the command mode from the start (type, alpha, beta and whether beta is zero), a register in front of
+the lanes, four lane groups (irz_scale_lanes) and a tag pipeline that follows them. Each group has
+four irz_fma_fp32 pairs for BF16 and FP32 and four 32-bit integer lanes for INT8, and group 0 also
+has the four irz_fma_fp64 pairs. SPMV uses group 0 and SPMM all four. The two sides own their
+channels in turn, RdYOld and WrSpmvY following the command mode, and each side sees the read data and
+the write ready only during its own command.
+
 Finished rows are taken one per cycle from the four units and the dispatcher. When beta is zero
-(+0 or -0, or 0 for INT8) the scaling stage computes y = fma(alpha, s, -0) and never reads y. Otherwise
-it reads the beat that holds the row's old y on RdYOld, computes t = fma(beta, y_old, -0) and then
-y = fma(alpha, s, t) on the same lane, so beta y_old is rounded first. BF16 and FP32 use four
-irz_fma_fp32 lanes per pass and FP64 four irz_fma_fp64 lanes. INT8 computes alpha s + beta y_old in
-32-bit wrap arithmetic from 16-bit partial products. Only elements below m enter the lanes, so the
-sticky flags (``flag_invalid_o``, ``flag_overflow_o``) see rows below m only. They are cleared at
-``cmd_start_i``.
+(+0 or -0, or 0 for INT8) a row enters the lanes as it arrives, y = fma(alpha, s, -0) is computed and
+y is never read. Otherwise the stage reads the beat that holds the row's old y on RdYOld, and the row
+enters the lanes with its old y, where t = fma(beta, y_old, -0) is followed by y = fma(alpha, s, t) on
+the same lane, so beta y_old is rounded first. INT8 computes alpha s + beta y_old in 32-bit wrap
+arithmetic from 16-bit partial products. Only elements below m enter the lanes, so the sticky flags
+(``flag_invalid_o``, ``flag_overflow_o``) see rows below m only. The flags are taken when a result
+leaves the lanes and are cleared at ``cmd_start_i``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Type
+     - Row to scaled row
+     - Rows per cycle
+   * - FP32, BF16, INT8
+     - 9 cycles
+     - 1
+   * - FP64
+     - 12 cycles
+     - 1
+
+A row is taken only while fewer than 16 rows are in the lanes or in the 16-entry queue of scaled
+rows, so the queue never overflows.
 
 The coalescer keeps 4 beats of y. A scaled row is merged into the beat that holds it. A beat is written
 as soon as every byte of it that lies inside y is present. When a row needs a fifth beat the oldest
@@ -295,7 +343,8 @@ irz_spmv_path
    * - cmd_start_i, cmd_i, kill_i, idle_o
      - in, in, in, out
      - logic, irz_cmd_t, logic, logic
-     - common control. Any start clears the path and the gather cache, only SPMV makes it busy.
+     - common control. Any start clears the path and the gather cache, and SPMV and SPMM make it
+       busy.
    * - flag_invalid_o, flag_overflow_o
      - out
      - logic
@@ -328,10 +377,15 @@ irz_spmv_path
      - in, out, in
      - 2 x irz_rd_rsp_t
      - fill responses, one fill write per cycle (channel 0 first)
+   * - cblk_valid_i, cblk_ready_o, cblk_i
+     - in, out, in
+     - irz_gemm_cblk_t
+     - C blocks and row ends of the SPMM drain. The inputs default to idle when left unconnected.
    * - yold_rd_req_valid_o, yold_rd_req_ready_i, yold_rd_req_o
      - out, in, out
      - irz_rd_req_t
-     - RdYOld requests, one beat per block row, only when beta is not zero
+     - RdYOld requests, only when beta is not zero. SPMV reads one beat per block row, SPMM old C
+       in bursts.
    * - yold_rd_rsp_valid_i, yold_rd_rsp_ready_o, yold_rd_rsp_i
      - in, out, in
      - irz_rd_rsp_t
@@ -351,20 +405,134 @@ irz_spmv_path
    * - y_wr_valid_o, y_wr_ready_i, y_wr_o
      - out, in, out
      - irz_wr_beat_t
-     - y writes (WrSpmvY), single beats on RegionOut0 with byte strobes
+     - y and dense C writes (WrSpmvY), single beats on RegionOut0 with byte strobes
 
 The link structs ``irz_spmv_row_t``, ``irz_spmv_idx_req_t``, ``irz_spmv_idx_beat_t`` and
 ``irz_spmv_rowvec_t`` are defined in irz_pkg.
 
+Throughput budget
+-----------------
+
+The SPMV target is measured on an FP32 matrix of 8,192 square from scipy.sparse.random at density
+0.5% (seed 82 of the performance case). It has 2,048 block rows and 323,156 blocks (157.8 per block
+row). The useful beats are 344,123 (A values 323,156, indices 20,198, row pointers 257, x 512). At
+four beats per cycle, 80% of peak allows at most 344,123 / 3.2 = 107,538 cycles, and 85% at most
+101,213. With 80,789 blocks per unit, the units must run at about 0.77 blocks per cycle in steady
+state for 80% and about 0.85 for a 10% margin. Each limit below is a rate per unit, with the
+figures measured in the performance case at the default configuration.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Limit, as a rate per unit
+     - Before
+     - This design
+   * - contexts, N B / (B R + S), with B = 157.8 blocks per row, R the cycles from a pick to the next
+       pick of the same context and S the cycles a context spends per row without a block to issue
+     - N = 16, R = 16.1, S = 853: 0.74
+     - N = 32, R = 17.0, S = 957: 1.39
+   * - A IDs, 4 ports x quota x 3.92 beats per burst / ID hold
+     - 24 IDs held 422 cycles to the client's read: 0.89
+     - 24 IDs held 376 cycles to the last beat: 1.00
+   * - A reorder slots, 4 ports x slots x 3.92 / slot hold of 452 cycles
+     - (slots were the IDs)
+     - cap 30: 1.04, shared pool of 98 split over four units: 0.88
+   * - index IDs, quota x 45.7 blocks per index burst / ID hold (four ports carry the index bursts
+       of four units)
+     - 8 IDs held 408 cycles: 0.90
+     - 11 IDs held 372 cycles: 1.35
+   * - staging, one context covers its slot hold with W words: W / (hold + R) against 1 / R
+     - 32 words: 0.073 against 0.062
+     - 32 words: 0.068 against 0.059
+   * - x reads, one gather read per unit and cycle
+     - in the pick path, lost to bank collisions in 3.9% of cycles
+     - taken ahead of the pick, 0%
+
+The contexts bound the design before. Their count is doubled, and a context is picked from
+registered state only, which adds one cycle to R. Index requests and A requests of contexts with
+little in flight (a row start above all) are served first, which holds S near 950 cycles with twice
+the contexts competing. The x block of a head entry is read into the unit's x buffer as soon as its
+line is filled, which takes the gather bank collisions out of the pick.
+
+The read engine frees an ID at the last beat of its burst and keeps the data in a reorder slot, so
+the ID hold no longer contains the wait for in-order return. The ID quotas are unchanged except that
+RdMetaIdx takes three IDs from RdMetaRow, whose 257 beats need one. The index tag queue of the
+fetcher holds two requests per RdMetaIdx ID, because 32 tags had become the index limit. The
+remaining limit is the A slot pool. Its shared part is 98 slots per port, and the four A channels
+hold 22.6 slots per port each on average, so they meet the pool's end in bursts.
+
+The stall counts of the performance case, averaged over the four units, are below. A cycle without a
+ready context is charged to the context nearest to issuing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Count
+     - Before
+     - This design
+   * - cycles of the case
+     - 119,263 (72.1% of peak)
+     - 103,695 (83.0% of peak)
+   * - products per cycle per unit
+     - 0.68
+     - 0.78
+   * - no ready context, nearest in flight
+     - 26.8%
+     - 19.7%
+   * - output queue full (gather collision)
+     - 3.9%
+     - 0%
+   * - no ready context, nearest waiting for A, x, index or row start
+     - 1.3%
+     - 1.7%
+   * - contexts in flight
+     - 10.9
+     - 13.3
+   * - contexts waiting for A data
+     - 0.0
+     - 10.5
+   * - contexts waiting for the x block
+     - 0.0
+     - 1.1
+   * - contexts waiting for indices
+     - 0.5
+     - 0.9
+   * - contexts at a row start or without a row
+     - 3.7
+     - 4.7
+   * - contexts ready
+     - 0.8
+     - 1.4
+   * - A IDs and slots held per port and unit
+     - 18.3 IDs
+     - 18.8 IDs, 22.6 slots
+   * - cycles an A request waits on its quota or slots
+     - 2.1%
+     - 5.5%
+   * - RdMetaIdx IDs held per port, cycles waiting on the quota
+     - 6.1, 17.8%
+     - 6.4, 2.5%
+
 Verification
 ------------
 
-The unit testbench (``dv/unit/spmv``, top spmv_tb) connects both units to in-order read models with
-random latency and stalls, a behavioral SpMV array and a write sink that checks every strobe against
-y. The array model and the expected y are computed from integer-valued data, which is exact in every
+The unit testbench (``dv/unit/spmv``, top spmv_tb) connects both units through the read engine
+(irz_rd_engine, with its client channels, per-port ID quotas, shared reorder slots and in-order
+return) to four AXI read port models with random latency, ID reordering, R interleaving and AR and R
+stalls. It also has a behavioral SpMV array and a write sink that checks every strobe against y. The array model and the expected y are computed from integer-valued data, which is exact in every
 type, so the testbench compares every type bit for bit without a rounding model. Rounding of
 non-integer data is covered by the top-level tests against the reference model. A second harness
-with the default configuration runs the throughput case.
+with the default configuration runs the throughput case. The read clients of the other commands are
+idle in this testbench, so it leaves out only the traffic that SPMV never meets.
+
+A testbench module bound into every irz_spmv_unit (``dv/tb/irz_tb_spmv_stall.sv``) counts the cycles
+of each unit while it holds work. A cycle issues a product, finds the output queue full, or has no
+ready context and is charged to the context nearest to issuing, in the order product in flight, A
+data, x block, index and row start. It also sums the contexts in each state, which gives the mean
+number of contexts per state. Another bound module (``dv/tb/irz_tb_rd_port_use.sv``) counts per read
+port the IDs and slots held by the A channels and RdMetaIdx, their hold times and the cycles in which
+a request waits on its quota. Both print ``PERF`` lines without a requirement at the end of every
+command of 20,000 products or bursts or more, so ``make perf`` reports them beside the SPMV case.
 
 Results
 ~~~~~~~
@@ -376,15 +544,15 @@ Results
      - Result
    * - 15 functional tests of ``tests.txt`` (test configuration, all four types)
      - pass
-   * - throughput, FP32, 8,192 square, 7.7% of blocks present (322,503 blocks), default
+   * - throughput, FP32, 8,192 square, 7.7% of blocks present (322,443 blocks), default
        configuration, memory latency 300 to 400 cycles, no stalls
-     - 105,695 cycles, 0.763 blocks per cycle per unit
+     - 99,850 cycles, 0.807 blocks per cycle per unit
+   * - ``spmv_perf_fp32_8192`` at the top level (``make perf``)
+     - 103,695 cycles, 83.0% of peak read beats useful
 
-The throughput case misses the 0.8 blocks per cycle per unit that the 80% useful-beat target needs
-(about 100,800 cycles for this matrix). The index beat delivery no longer waits. At unit 0 about 12.4
-of the 16 contexts have a product in flight, and a product takes about 16 cycles from the pick to
-its returned sum with the array model of the testbench. About 3 contexts are without a head entry,
-nearly all of them before the first block of their row, because the first indices of a row take a
-full memory latency to arrive. Closing the gap needs a context to fetch the indices of its next row
-before the current row finishes.
-
+The throughput case of the testbench ran 105,695 cycles with in-order read models before the read
+engine was put in. With the read engine, 16 staging words per context and 8 RdMetaIdx IDs it ran
+116,981 cycles, near the 116,267 cycles that the top level measured with those limits, so the
+testbench now shows the read engine's limits. The top-level figure meets the 80% target and misses
+the 85% aim by 2,482 cycles. The stall counts point to the A slot pool as the next limit (see
+`Throughput budget`_).

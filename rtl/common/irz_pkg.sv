@@ -30,7 +30,7 @@ package irz_pkg;
       NumQueues: 16,
       RingSlots: 8,
       NumUnits: 4,
-      SpmvCtxPerUnit: 16,
+      SpmvCtxPerUnit: 32,
       StageBlocksPerCtx: 32,
       GatherLines: 1024,
       BcacheLines: 1024,
@@ -387,11 +387,12 @@ package irz_pkg;
 
   localparam int unsigned NumRdClients = 20;
 
-  // ids per port at 128 ids; the clients of any one command sum to at most 128
+  // ids per port at 128 ids; the clients of any one command sum to at most 128. both metadata
+  // fetchers use RdMetaRow and RdMetaIdx together, so moving ids between the two keeps every sum.
   function automatic int unsigned rd_quota_base(int unsigned client);
     case (irz_rd_client_e'(client))
-      RdMetaRow: return 4;
-      RdMetaIdx: return 8;
+      RdMetaRow: return 1;
+      RdMetaIdx: return 11;
       RdSpmvA0, RdSpmvA1, RdSpmvA2, RdSpmvA3: return 24;
       RdGather0, RdGather1: return 6;
       RdYOld: return 8;
@@ -407,6 +408,36 @@ package irz_pkg;
   function automatic int unsigned rd_quota(irz_cfg_t cfg, int unsigned client);
     int unsigned q;
     q = rd_quota_base(client) * cfg.RdIds / 128;
+    return (q == 0) ? 1 : q;
+  endfunction
+
+  // reorder slots per port at 128 slots. a client always finds its reserve free and may draw past
+  // it from the shared rest up to its cap. reserves are dropped where the slots cannot hold two per
+  // client, as at IrzTestCfg.
+  function automatic int unsigned rd_slot_reserve(irz_cfg_t cfg, int unsigned client);
+    if (cfg.RdIds < 2 * NumRdClients) return 0;
+    return (irz_rd_client_e'(client) == RdMetaIdx) ? 11 * cfg.RdIds / 128 : 1;
+  endfunction
+
+  function automatic int unsigned rd_slot_cap_base(int unsigned client);
+    case (irz_rd_client_e'(client))
+      RdMetaRow: return 4;
+      RdMetaIdx: return 20;
+      RdSpmvA0, RdSpmvA1, RdSpmvA2, RdSpmvA3: return 30;
+      RdGather0, RdGather1: return 8;
+      RdYOld: return 8;
+      RdMetaB, RdMetaBWalk: return 12;
+      RdALoad: return 16;
+      RdBcache0, RdBcache1, RdBcache2, RdBcache3: return 30;
+      RdConvert0, RdConvert1: return 64;
+      RdVecX, RdVecY: return 64;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic int unsigned rd_slot_cap(irz_cfg_t cfg, int unsigned client);
+    int unsigned q;
+    q = rd_slot_cap_base(client) * cfg.RdIds / 128;
     return (q == 0) ? 1 : q;
   endfunction
 
@@ -450,18 +481,25 @@ package irz_pkg;
   localparam int unsigned Fp64AddStages = 4;
 
   // block array, spmv form: x is a 4x1 block in column 0
+  localparam int unsigned SpmvUnitCtxW = 5;
+
   typedef struct packed {
-    logic [RawBlockW-1:0] a;
-    logic [RawVecW-1:0]   x;
-    logic [3:0]           kmask;
-    logic [3:0]           rmask;
-    logic [3:0]           ctx;
+    logic [RawBlockW-1:0]    a;
+    logic [RawVecW-1:0]      x;
+    logic [3:0]              kmask;
+    logic [3:0]              rmask;
+    logic [SpmvUnitCtxW-1:0] ctx;
   } irz_spmv_prod_t;
 
   typedef struct packed {
-    logic [RawVecW-1:0] sum;
-    logic [3:0]         ctx;
+    logic [RawVecW-1:0]      sum;
+    logic [SpmvUnitCtxW-1:0] ctx;
   } irz_spmv_sum_t;
+
+  // accumulator half H in blocks of the command type
+  function automatic int unsigned acc_half_blocks(irz_cfg_t cfg, logic fp64);
+    return fp64 ? cfg.AccumBlocks / 4 : cfg.AccumBlocks / 2;
+  endfunction
 
   // element and block sizes
 
@@ -497,7 +535,7 @@ package irz_pkg;
 
   // spmv links between the metadata fetcher and the spmv path
 
-  localparam int unsigned SpmvCtxW = 6;
+  localparam int unsigned SpmvCtxW = 7;
   localparam int unsigned BlkIdxW = 33;
   localparam int unsigned IdxPerBeat = 16;
   localparam int unsigned IdxPosW = 4;
@@ -588,8 +626,6 @@ package irz_pkg;
 
   // spgemm and symbolic links
 
-  localparam int unsigned AccHalfBlocks4 = 2048;
-  localparam int unsigned AccHalfBlocks8 = 1024;
   localparam int unsigned AccAddrW = 11;
   localparam int unsigned WinLogW = 3;
   localparam int unsigned WinRowsW = 6;

@@ -24,6 +24,8 @@ module irz_rd_engine #(
   localparam int unsigned PortW = $clog2(Cfg.NumRdPorts);
   localparam int unsigned NumIds = Cfg.RdIds;
   localparam int unsigned IdW = $clog2(Cfg.RdIds);
+  localparam int unsigned NumSlots = Cfg.RdIds;
+  localparam int unsigned SlotW = $clog2(Cfg.RdIds);
   localparam int unsigned NumBanks = irz_pkg::MaxBurstBeats;
   localparam int unsigned BeatW = $clog2(irz_pkg::MaxBurstBeats);
 
@@ -35,11 +37,12 @@ module irz_rd_engine #(
   logic                 [     PortW-1:0] issue_port      [NumClients];
   irz_pkg::irz_rd_req_t                  issue_req       [NumClients];
   logic                 [NumClients-1:0] issue_grant;
+  logic                 [     SlotW-1:0] issue_slot      [NumClients];
   logic                 [       IdW-1:0] issue_id        [NumClients];
   logic                 [NumClients-1:0] fetch_valid;
   logic                 [     PortW-1:0] fetch_port      [NumClients];
   logic                 [     BeatW-1:0] fetch_beat      [NumClients];
-  logic                 [       IdW-1:0] fetch_id        [NumClients];
+  logic                 [     SlotW-1:0] fetch_slot      [NumClients];
   logic                 [NumClients-1:0] fetch_last;
   logic                 [NumClients-1:0] fetch_grant;
 
@@ -47,12 +50,13 @@ module irz_rd_engine #(
   logic                 [  NumPorts-1:0] port_busy;
   logic                 [NumClients-1:0] port_issue_valid[  NumPorts];
   logic                 [NumClients-1:0] port_issue_grant[  NumPorts];
+  logic                 [     SlotW-1:0] port_issue_slot [  NumPorts];
   logic                 [       IdW-1:0] port_issue_id   [  NumPorts];
   logic                 [NumClients-1:0] port_fetch_valid[  NumPorts];
   logic                 [NumClients-1:0] port_fetch_grant[  NumPorts];
   irz_pkg::axi_data_t                    bank_rdata      [  NumPorts] [NumBanks];
-  logic                 [    NumIds-1:0] done            [  NumPorts];
-  logic                 [    NumIds-1:0] fail            [  NumPorts];
+  logic                 [  NumSlots-1:0] done            [  NumPorts];
+  logic                 [  NumSlots-1:0] fail            [  NumPorts];
   logic                 [  NumPorts-1:0] port_err_valid;
   irz_pkg::axi_addr_t                    port_err_addr   [  NumPorts];
 
@@ -89,11 +93,11 @@ module irz_rd_engine #(
         .issue_port_o (issue_port[c]),
         .issue_req_o  (issue_req[c]),
         .issue_grant_i(issue_grant[c]),
-        .issue_id_i   (issue_id[c]),
+        .issue_slot_i (issue_slot[c]),
         .fetch_valid_o(fetch_valid[c]),
         .fetch_port_o (fetch_port[c]),
         .fetch_beat_o (fetch_beat[c]),
-        .fetch_id_o   (fetch_id[c]),
+        .fetch_slot_o (fetch_slot[c]),
         .fetch_last_o (fetch_last[c]),
         .fetch_grant_i(fetch_grant[c]),
         .done_i       (done),
@@ -102,6 +106,7 @@ module irz_rd_engine #(
     );
 
     assign issue_grant[c] = port_issue_grant[issue_port[c]][c];
+    assign issue_slot[c] = port_issue_slot[issue_port[c]];
     assign issue_id[c] = port_issue_id[issue_port[c]];
     assign fetch_grant[c] = port_fetch_grant[fetch_port[c]][c];
   end
@@ -129,10 +134,11 @@ module irz_rd_engine #(
         .issue_valid_i(port_issue_valid[p]),
         .issue_req_i  (issue_req),
         .issue_grant_o(port_issue_grant[p]),
+        .issue_slot_o (port_issue_slot[p]),
         .issue_id_o   (port_issue_id[p]),
         .fetch_valid_i(port_fetch_valid[p]),
         .fetch_beat_i (fetch_beat),
-        .fetch_id_i   (fetch_id),
+        .fetch_slot_i (fetch_slot),
         .fetch_last_i (fetch_last),
         .fetch_grant_o(port_fetch_grant[p]),
         .bank_rdata_o (bank_rdata[p]),
@@ -203,7 +209,7 @@ module irz_rd_engine #(
   // reference of the bursts in flight, kept per client in issue order with the beats that the
   // memory returned for them
   localparam int unsigned ModelDepth = 2 * NumPorts * NumIds;
-  localparam int unsigned SlotW = $clog2(ModelDepth);
+  localparam int unsigned ModelSlotW = $clog2(ModelDepth);
   localparam int unsigned ClientW = $clog2(NumClients);
   localparam int unsigned ReturnBound = NumClients + 8;
   localparam int unsigned ByteW = $clog2(irz_pkg::BeatBytes);
@@ -216,7 +222,7 @@ module irz_rd_engine #(
   int unsigned                         model_tail        [NumClients];
   int unsigned                         model_beat        [NumClients];
   logic               [   ClientW-1:0] model_client_of   [  NumPorts] [    NumIds];
-  logic               [     SlotW-1:0] model_slot_of     [  NumPorts] [    NumIds];
+  logic               [ModelSlotW-1:0] model_slot_of     [  NumPorts] [    NumIds];
   logic                                model_kept        [  NumPorts] [    NumIds];
   int unsigned                         model_count       [  NumPorts] [    NumIds];
   logic                                model_owed        [  NumPorts] [    NumIds];
@@ -252,7 +258,7 @@ module irz_rd_engine #(
       // returned beats
       for (int c = 0; c < NumClients; c++) begin
         if (rsp_valid_o[c] && rsp_ready_i[c] && (model_head[c] != model_tail[c])) begin
-          if (model_beat[c] == model_len[c][SlotW'(model_head[c])]) begin
+          if (model_beat[c] == model_len[c][ModelSlotW'(model_head[c])]) begin
             model_head[c] = model_head[c] + 1;
             model_beat[c] = 0;
           end else begin
@@ -264,11 +270,11 @@ module irz_rd_engine #(
       // issued bursts
       for (int c = 0; c < NumClients; c++) begin
         if (issue_grant[c]) begin
-          model_len[c][SlotW'(model_tail[c])] = int'(issue_req[c].len);
-          model_err[c][SlotW'(model_tail[c])] = 1'b0;
-          model_arrived[c][SlotW'(model_tail[c])] = 0;
+          model_len[c][ModelSlotW'(model_tail[c])] = int'(issue_req[c].len);
+          model_err[c][ModelSlotW'(model_tail[c])] = 1'b0;
+          model_arrived[c][ModelSlotW'(model_tail[c])] = 0;
           model_client_of[issue_port[c]][issue_id[c]] = ClientW'(c);
-          model_slot_of[issue_port[c]][issue_id[c]] = SlotW'(model_tail[c]);
+          model_slot_of[issue_port[c]][issue_id[c]] = ModelSlotW'(model_tail[c]);
           model_kept[issue_port[c]][issue_id[c]] = 1'b1;
           model_tail[c] = model_tail[c] + 1;
         end
@@ -285,7 +291,7 @@ module irz_rd_engine #(
         if (axi_rsp_i[p].r_valid && axi_req_o[p].r_ready) begin
           automatic logic [IdW-1:0] id = axi_rsp_i[p].r.id[IdW-1:0];
           automatic logic [ClientW-1:0] c = model_client_of[p][id];
-          automatic logic [SlotW-1:0] slot = model_slot_of[p][id];
+          automatic logic [ModelSlotW-1:0] slot = model_slot_of[p][id];
           if (model_kept[p][id] && (model_count[p][id] < NumBanks)) begin
             model_data[c][slot][model_count[p][id]] = axi_rsp_i[p].r.data;
             model_err[c][slot] = model_err[c][slot] || axi_rsp_i[p].r.resp[1];
@@ -313,7 +319,7 @@ module irz_rd_engine #(
     end
 
     for (int c = 0; c < NumClients; c++) begin
-      automatic logic [SlotW-1:0] slot = SlotW'(model_head[c]);
+      automatic logic [ModelSlotW-1:0] slot = ModelSlotW'(model_head[c]);
       expect_valid_q[c] <= (model_head[c] != model_tail[c]);
       expect_data_q[c] <= model_data[c][slot][model_beat[c]%NumBanks];
       expect_last_q[c] <= (model_beat[c] == model_len[c][slot]);

@@ -3,36 +3,36 @@ module irz_rd_engine_client #(
     parameter int unsigned Client = 0,
     localparam int unsigned NumPorts = Cfg.NumRdPorts,
     localparam int unsigned PortW = $clog2(Cfg.NumRdPorts),
-    localparam int unsigned NumIds = Cfg.RdIds,
-    localparam int unsigned IdW = $clog2(Cfg.RdIds),
+    localparam int unsigned NumSlots = Cfg.RdIds,
+    localparam int unsigned SlotW = $clog2(Cfg.RdIds),
     localparam int unsigned NumBanks = irz_pkg::MaxBurstBeats,
     localparam int unsigned BeatW = $clog2(irz_pkg::MaxBurstBeats)
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  logic                              active_i,
-    input  logic                              kill_i,
-    output logic                              busy_o,
-    input  logic                              req_valid_i,
-    output logic                              req_ready_o,
-    input  irz_pkg::irz_rd_req_t              req_i,
-    output logic                              rsp_valid_o,
-    input  logic                              rsp_ready_i,
-    output irz_pkg::irz_rd_rsp_t              rsp_o,
-    output logic                              issue_valid_o,
-    output logic                 [ PortW-1:0] issue_port_o,
-    output irz_pkg::irz_rd_req_t              issue_req_o,
-    input  logic                              issue_grant_i,
-    input  logic                 [   IdW-1:0] issue_id_i,
-    output logic                              fetch_valid_o,
-    output logic                 [ PortW-1:0] fetch_port_o,
-    output logic                 [ BeatW-1:0] fetch_beat_o,
-    output logic                 [   IdW-1:0] fetch_id_o,
-    output logic                              fetch_last_o,
-    input  logic                              fetch_grant_i,
-    input  logic                 [NumIds-1:0] done_i       [NumPorts],
-    input  logic                 [NumIds-1:0] fail_i       [NumPorts],
-    input  irz_pkg::axi_data_t                bank_rdata_i [NumPorts][NumBanks]
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                                active_i,
+    input  logic                                kill_i,
+    output logic                                busy_o,
+    input  logic                                req_valid_i,
+    output logic                                req_ready_o,
+    input  irz_pkg::irz_rd_req_t                req_i,
+    output logic                                rsp_valid_o,
+    input  logic                                rsp_ready_i,
+    output irz_pkg::irz_rd_rsp_t                rsp_o,
+    output logic                                issue_valid_o,
+    output logic                 [   PortW-1:0] issue_port_o,
+    output irz_pkg::irz_rd_req_t                issue_req_o,
+    input  logic                                issue_grant_i,
+    input  logic                 [   SlotW-1:0] issue_slot_i,
+    output logic                                fetch_valid_o,
+    output logic                 [   PortW-1:0] fetch_port_o,
+    output logic                 [   BeatW-1:0] fetch_beat_o,
+    output logic                 [   SlotW-1:0] fetch_slot_o,
+    output logic                                fetch_last_o,
+    input  logic                                fetch_grant_i,
+    input  logic                 [NumSlots-1:0] done_i       [NumPorts],
+    input  logic                 [NumSlots-1:0] fail_i       [NumPorts],
+    input  irz_pkg::axi_data_t                  bank_rdata_i [NumPorts][NumBanks]
 );
 
   localparam int unsigned PortLsb = $clog2(irz_pkg::GranuleBytes);
@@ -44,7 +44,7 @@ module irz_rd_engine_client #(
 
   typedef struct packed {
     logic [PortW-1:0] port;
-    logic [IdW-1:0]   id;
+    logic [SlotW-1:0] slot;
     logic [BeatW-1:0] len;
   } order_t;
 
@@ -109,7 +109,7 @@ module irz_rd_engine_client #(
 
   // order of issue
   assign order_in.port = issue_port_o;
-  assign order_in.id   = issue_id_i;
+  assign order_in.slot = issue_slot_i;
   assign order_in.len  = head.len;
 
   irz_fifo_ram #(
@@ -155,20 +155,20 @@ module irz_rd_engine_client #(
 
       // a burst is returned only when all its beats are in, so its error flag is final.
       if (cur_load) begin
-        cur_done_q <= done_i[order_out.port][order_out.id];
-        cur_fail_q <= fail_i[order_out.port][order_out.id];
+        cur_done_q <= done_i[order_out.port][order_out.slot];
+        cur_fail_q <= fail_i[order_out.port][order_out.slot];
       end else begin
-        cur_done_q <= cur_valid_q && !cur_take && done_i[cur_q.port][cur_q.id];
-        cur_fail_q <= fail_i[cur_q.port][cur_q.id];
+        cur_done_q <= cur_valid_q && !cur_take && done_i[cur_q.port][cur_q.slot];
+        cur_fail_q <= fail_i[cur_q.port][cur_q.slot];
       end
     end
   end
 
   assign fetch_valid_o = cur_valid_q && cur_done_q && (credit_q < CreditW'(OutDepth)) && !kill_i;
-  assign fetch_port_o = cur_q.port;
-  assign fetch_beat_o = beat_q;
-  assign fetch_id_o = cur_q.id;
-  assign fetch_last_o = (beat_q == cur_q.len);
+  assign fetch_port_o  = cur_q.port;
+  assign fetch_beat_o  = beat_q;
+  assign fetch_slot_o  = cur_q.slot;
+  assign fetch_last_o  = (beat_q == cur_q.len);
 
   // bank read stage
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -228,7 +228,7 @@ module irz_rd_engine_client #(
 `ifndef SYNTHESIS
   int unsigned issue_seq_q;
   int unsigned load_seq_q;
-  int unsigned seq_of[NumPorts][NumIds];
+  int unsigned seq_of[NumPorts][NumSlots];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -240,7 +240,7 @@ module irz_rd_engine_client #(
     end else begin
       if (issue_grant_i) begin
         issue_seq_q <= issue_seq_q + 1;
-        seq_of[issue_port_o][issue_id_i] <= issue_seq_q;
+        seq_of[issue_port_o][issue_slot_i] <= issue_seq_q;
       end
       if (cur_load) begin
         load_seq_q <= load_seq_q + 1;
@@ -289,13 +289,13 @@ module irz_rd_engine_client #(
   assert property (p_credit_bound);
 
   property p_fetch_only_done;
-    @(posedge clk_i) disable iff (!rst_ni) fetch_grant_i |-> fetch_valid_o && done_i[cur_q.port][cur_q.id];
+    @(posedge clk_i) disable iff (!rst_ni) fetch_grant_i |-> fetch_valid_o && done_i[cur_q.port][cur_q.slot];
   endproperty
   assert property (p_fetch_only_done);
 
   property p_return_in_order;
     @(posedge clk_i) disable iff (!rst_ni)
-    cur_load |-> seq_of[order_out.port][order_out.id] == load_seq_q;
+    cur_load |-> seq_of[order_out.port][order_out.slot] == load_seq_q;
   endproperty
   assert property (p_return_in_order);
 

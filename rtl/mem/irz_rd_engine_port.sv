@@ -5,6 +5,8 @@ module irz_rd_engine_port #(
     parameter int unsigned NumClients = irz_pkg::NumRdClients,
     localparam int unsigned NumIds = Cfg.RdIds,
     localparam int unsigned IdW = $clog2(Cfg.RdIds),
+    localparam int unsigned NumSlots = Cfg.RdIds,
+    localparam int unsigned SlotW = $clog2(Cfg.RdIds),
     localparam int unsigned ClientW = $clog2(NumClients),
     localparam int unsigned NumBanks = irz_pkg::MaxBurstBeats,
     localparam int unsigned BeatW = $clog2(irz_pkg::MaxBurstBeats)
@@ -17,61 +19,97 @@ module irz_rd_engine_port #(
     input  logic                 [NumClients-1:0] issue_valid_i,
     input  irz_pkg::irz_rd_req_t                  issue_req_i  [NumClients],
     output logic                 [NumClients-1:0] issue_grant_o,
+    output logic                 [     SlotW-1:0] issue_slot_o,
     output logic                 [       IdW-1:0] issue_id_o,
     input  logic                 [NumClients-1:0] fetch_valid_i,
     input  logic                 [     BeatW-1:0] fetch_beat_i [NumClients],
-    input  logic                 [       IdW-1:0] fetch_id_i   [NumClients],
+    input  logic                 [     SlotW-1:0] fetch_slot_i [NumClients],
     input  logic                 [NumClients-1:0] fetch_last_i,
     output logic                 [NumClients-1:0] fetch_grant_o,
     output irz_pkg::axi_data_t                    bank_rdata_o [  NumBanks],
-    output logic                 [    NumIds-1:0] done_o,
-    output logic                 [    NumIds-1:0] fail_o,
+    output logic                 [  NumSlots-1:0] done_o,
+    output logic                 [  NumSlots-1:0] fail_o,
     output logic                                  err_valid_o,
     output irz_pkg::axi_addr_t                    err_addr_o,
     output axi_req_t                              axi_req_o,
     input  axi_rsp_t                              axi_rsp_i
 );
 
-  localparam int unsigned UsedW = $clog2(NumIds + 1);
+  localparam int unsigned IdUsedW = $clog2(NumIds + 1);
+  localparam int unsigned SlotUsedW = $clog2(NumSlots + 1);
   localparam int unsigned AddrW = irz_pkg::AxiAddrW;
   localparam int unsigned LineW = AddrW - $clog2(irz_pkg::BeatBytes);
   localparam logic [3:0] ArCache = 4'b0011;
 
+  function automatic int unsigned reserve_sum();
+    int unsigned sum = 0;
+    for (int c = 0; c < NumClients; c++) begin
+      sum += irz_pkg::rd_slot_reserve(Cfg, c);
+    end
+    return sum;
+  endfunction
+
+  localparam int unsigned SharedSlots = NumSlots - reserve_sum();
+
   if (NumIds > 2 ** irz_pkg::AxiIdW) begin : gen_ids_check
     $error("irz_rd_engine_port: RdIds exceeds the AXI ID space");
   end
+  if (reserve_sum() > NumSlots) begin : gen_reserve_check
+    $error("irz_rd_engine_port: slot reserves exceed the reorder slots");
+  end
 
   // id table
-  logic             [    NumIds-1:0] busy_q;
-  logic             [    NumIds-1:0] busy_d;
+  logic             [    NumIds-1:0] id_busy_q;
+  logic             [    NumIds-1:0] id_busy_d;
   logic             [    NumIds-1:0] discard_q;
   logic             [    NumIds-1:0] discard_d;
-  logic             [    NumIds-1:0] done_q;
-  logic             [    NumIds-1:0] done_d;
-  logic             [    NumIds-1:0] fail_q;
-  logic             [    NumIds-1:0] fail_d;
-  logic             [    NumIds-1:0] release_ids;
-  logic             [     BeatW-1:0] count_q       [    NumIds];
-  logic             [     BeatW-1:0] count_d       [    NumIds];
-  logic             [     BeatW-1:0] len_q         [    NumIds];
-  logic             [     BeatW-1:0] len_d         [    NumIds];
-  logic             [   ClientW-1:0] owner_q       [    NumIds];
-  logic             [   ClientW-1:0] owner_d       [    NumIds];
+  logic             [    NumIds-1:0] id_fail_q;
+  logic             [    NumIds-1:0] id_fail_d;
+  logic             [     BeatW-1:0] count_q           [    NumIds];
+  logic             [     BeatW-1:0] count_d           [    NumIds];
+  logic             [     BeatW-1:0] len_q             [    NumIds];
+  logic             [     BeatW-1:0] len_d             [    NumIds];
+  logic             [     SlotW-1:0] slot_of_q         [    NumIds];
+  logic             [     SlotW-1:0] slot_of_d         [    NumIds];
+  logic             [   ClientW-1:0] owner_q           [    NumIds];
+  logic             [   ClientW-1:0] owner_d           [    NumIds];
+
+  // reorder slots
+  logic             [  NumSlots-1:0] slot_busy_q;
+  logic             [  NumSlots-1:0] slot_busy_d;
+  logic             [  NumSlots-1:0] done_q;
+  logic             [  NumSlots-1:0] done_d;
+  logic             [  NumSlots-1:0] fail_q;
+  logic             [  NumSlots-1:0] fail_d;
 
   // issue
   logic             [NumClients-1:0] quota_ok;
+  logic             [NumClients-1:0] slot_ok;
+  logic             [NumClients-1:0] below_reserve;
   logic             [NumClients-1:0] issue_req;
   logic             [NumClients-1:0] issue_grant;
   logic             [   ClientW-1:0] issue_client;
   logic                              issue;
   logic                              can_issue;
-  logic                              cand_valid_q;
-  logic             [       IdW-1:0] cand_q;
-  logic                              first_found;
-  logic             [       IdW-1:0] first_id;
-  logic                              next_found;
-  logic             [       IdW-1:0] next_id;
-  logic             [     UsedW-1:0] used_q        [NumClients];
+  logic                              id_cand_valid_q;
+  logic             [       IdW-1:0] id_cand_q;
+  logic                              id_first_found;
+  logic             [       IdW-1:0] id_first;
+  logic                              id_next_found;
+  logic             [       IdW-1:0] id_next;
+  logic                              slot_cand_valid_q;
+  logic             [     SlotW-1:0] slot_cand_q;
+  logic                              slot_first_found;
+  logic             [     SlotW-1:0] slot_first;
+  logic                              slot_next_found;
+  logic             [     SlotW-1:0] slot_next;
+  logic             [   IdUsedW-1:0] id_used_q         [NumClients];
+  logic             [ SlotUsedW-1:0] slot_used_q       [NumClients];
+  logic             [ SlotUsedW-1:0] shared_used_q;
+  logic             [NumClients-1:0] slot_inc;
+  logic             [NumClients-1:0] slot_dec;
+  logic             [NumClients-1:0] shared_inc;
+  logic             [NumClients-1:0] shared_dec;
   irz_pkg::axi_ax_t                  ar_in;
   logic                              ar_in_ready;
 
@@ -79,16 +117,17 @@ module irz_rd_engine_port #(
   logic                              r_valid_q;
   irz_pkg::axi_r_t                   r_q;
   logic             [       IdW-1:0] r_id;
+  logic             [     SlotW-1:0] r_slot;
   logic                              r_id_in_range;
   logic                              r_known;
   logic             [     BeatW-1:0] r_beat;
   logic                              r_at_len;
-  logic                              r_extra;
   logic                              r_proto;
-  logic                              r_accept;
   logic                              r_fail;
   logic                              r_done;
   logic                              r_keep;
+  logic                              land_valid_q;
+  logic             [       IdW-1:0] land_id_q;
   logic                              err_now;
   logic                              err_pending_q;
   logic                              err_unknown_q;
@@ -96,27 +135,44 @@ module irz_rd_engine_port #(
 
   // returns
   logic             [  NumBanks-1:0] bank_req_any;
-  logic             [NumClients-1:0] bank_grant    [  NumBanks];
-  logic             [   ClientW-1:0] bank_client   [  NumBanks];
-  logic             [       IdW-1:0] bank_id       [  NumBanks];
+  logic             [NumClients-1:0] bank_grant        [  NumBanks];
+  logic             [   ClientW-1:0] bank_client       [  NumBanks];
+  logic             [     SlotW-1:0] bank_slot         [  NumBanks];
   logic             [  NumBanks-1:0] free_valid;
 
   assign done_o = done_q;
   assign fail_o = fail_q;
 
-  // free id search
+  // free id and free slot search
   always_comb begin
-    first_found = 1'b0;
-    first_id = '0;
-    next_found = 1'b0;
-    next_id = '0;
+    id_first_found = 1'b0;
+    id_first = '0;
+    id_next_found = 1'b0;
+    id_next = '0;
     for (int i = NumIds - 1; i >= 0; i--) begin
-      if (!busy_q[i]) begin
-        first_found = 1'b1;
-        first_id = IdW'(i);
-        if (!(cand_valid_q && (cand_q == IdW'(i)))) begin
-          next_found = 1'b1;
-          next_id = IdW'(i);
+      if (!id_busy_q[i]) begin
+        id_first_found = 1'b1;
+        id_first = IdW'(i);
+        if (!(id_cand_valid_q && (id_cand_q == IdW'(i)))) begin
+          id_next_found = 1'b1;
+          id_next = IdW'(i);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    slot_first_found = 1'b0;
+    slot_first = '0;
+    slot_next_found = 1'b0;
+    slot_next = '0;
+    for (int i = NumSlots - 1; i >= 0; i--) begin
+      if (!slot_busy_q[i]) begin
+        slot_first_found = 1'b1;
+        slot_first = SlotW'(i);
+        if (!(slot_cand_valid_q && (slot_cand_q == SlotW'(i)))) begin
+          slot_next_found = 1'b1;
+          slot_next = SlotW'(i);
         end
       end
     end
@@ -124,25 +180,47 @@ module irz_rd_engine_port #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cand_valid_q <= 1'b0;
-      cand_q <= '0;
-    end else if (issue) begin
-      cand_valid_q <= next_found;
-      cand_q <= next_id;
-    end else if (!cand_valid_q) begin
-      cand_valid_q <= first_found;
-      cand_q <= first_id;
+      id_cand_valid_q <= 1'b0;
+      id_cand_q <= '0;
+      slot_cand_valid_q <= 1'b0;
+      slot_cand_q <= '0;
+    end else begin
+      if (issue) begin
+        id_cand_valid_q <= id_next_found;
+        id_cand_q <= id_next;
+      end else if (!id_cand_valid_q) begin
+        id_cand_valid_q <= id_first_found;
+        id_cand_q <= id_first;
+      end
+      if (issue) begin
+        slot_cand_valid_q <= slot_next_found;
+        slot_cand_q <= slot_next;
+      end else if (!slot_cand_valid_q) begin
+        slot_cand_valid_q <= slot_first_found;
+        slot_cand_q <= slot_first;
+      end
     end
   end
 
   // issue arbitration
   for (genvar c = 0; c < NumClients; c++) begin : gen_quota
     localparam int unsigned Quota = irz_pkg::rd_quota(Cfg, c);
-    assign quota_ok[c] = (used_q[c] < UsedW'(Quota));
+    localparam int unsigned Reserve = irz_pkg::rd_slot_reserve(Cfg, c);
+    localparam int unsigned Cap = irz_pkg::rd_slot_cap(Cfg, c);
+
+    if (Reserve > 0) begin : gen_reserve
+      assign below_reserve[c] = (slot_used_q[c] < SlotUsedW'(Reserve));
+    end else begin : gen_no_reserve
+      assign below_reserve[c] = 1'b0;
+    end
+
+    assign quota_ok[c] = (id_used_q[c] < IdUsedW'(Quota));
+    assign slot_ok[c] = (slot_used_q[c] < SlotUsedW'(Cap)) &&
+        (below_reserve[c] || (shared_used_q < SlotUsedW'(SharedSlots)));
   end
 
-  assign can_issue = cand_valid_q && ar_in_ready && active_i && !kill_i;
-  assign issue_req = (can_issue) ? (issue_valid_i & quota_ok) : '0;
+  assign can_issue = id_cand_valid_q && slot_cand_valid_q && ar_in_ready && active_i && !kill_i;
+  assign issue_req = (can_issue) ? (issue_valid_i & quota_ok & slot_ok) : '0;
 
   irz_rr_arb #(
       .N(NumClients)
@@ -157,11 +235,12 @@ module irz_rd_engine_port #(
 
   assign issue = |issue_grant;
   assign issue_grant_o = issue_grant;
-  assign issue_id_o = cand_q;
+  assign issue_slot_o = slot_cand_q;
+  assign issue_id_o = id_cand_q;
 
   always_comb begin
     ar_in = '0;
-    ar_in.id = irz_pkg::AxiIdW'(cand_q);
+    ar_in.id = irz_pkg::AxiIdW'(id_cand_q);
     ar_in.addr = issue_req_i[issue_client].addr;
     ar_in.len = 8'(issue_req_i[issue_client].len);
     ar_in.size = irz_pkg::AxiSize64B;
@@ -184,33 +263,54 @@ module irz_rd_engine_port #(
 
   assign axi_req_o.r_ready = active_i;
 
-  // quota counters
+  // id and slot counts of each client
   for (genvar c = 0; c < NumClients; c++) begin : gen_used
-    logic             used_inc;
-    logic [UsedW-1:0] used_dec;
+    localparam int unsigned Reserve = irz_pkg::rd_slot_reserve(Cfg, c);
 
-    assign used_inc = issue && (issue_client == ClientW'(c));
+    logic id_dec;
 
-    // a bank grants only the owner of the id it returns, so the grant replaces the owner table
-    // lookup, which does not fit in the cycle ahead of the counter
+    assign slot_inc[c] = issue && (issue_client == ClientW'(c));
+
+    // a bank grants only the owner of the slot it returns, so the grant replaces an owner lookup
     always_comb begin
-      used_dec = '0;
+      slot_dec[c] = 1'b0;
       for (int b = 0; b < NumBanks; b++) begin
         if (bank_grant[b][c] && fetch_last_i[c]) begin
-          used_dec = used_dec + 1'b1;
+          slot_dec[c] = 1'b1;
         end
       end
     end
 
-    // discarded bursts never return their quota, because the count is cleared while kill is high.
+    // slots past the reserve are drawn from the shared pool
+    assign shared_inc[c] = slot_inc[c] && !slot_dec[c] && !below_reserve[c];
+    assign shared_dec[c] = slot_dec[c] && !slot_inc[c] && (slot_used_q[c] > SlotUsedW'(Reserve));
+
+    // the owner of a landed id is looked up one cycle after its last beat, off the beat path
+    assign id_dec = land_valid_q && (owner_q[land_id_q] == ClientW'(c));
+
+    // discarded bursts never return their counts, because the counts are cleared while kill is high
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        used_q[c] <= '0;
+        id_used_q[c]   <= '0;
+        slot_used_q[c] <= '0;
       end else if (kill_i) begin
-        used_q[c] <= '0;
+        id_used_q[c]   <= '0;
+        slot_used_q[c] <= '0;
       end else begin
-        used_q[c] <= used_q[c] + UsedW'(used_inc) - used_dec;
+        id_used_q[c]   <= id_used_q[c] + IdUsedW'(slot_inc[c]) - IdUsedW'(id_dec);
+        slot_used_q[c] <= slot_used_q[c] + SlotUsedW'(slot_inc[c]) - SlotUsedW'(slot_dec[c]);
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shared_used_q <= '0;
+    end else if (kill_i) begin
+      shared_used_q <= '0;
+    end else begin
+      shared_used_q <= shared_used_q + SlotUsedW'($countones(shared_inc)) -
+          SlotUsedW'($countones(shared_dec));
     end
   end
 
@@ -236,19 +336,29 @@ module irz_rd_engine_port #(
   end else begin : gen_id_full
     assign r_id_in_range = 1'b1;
   end
-  assign r_known = r_valid_q && r_id_in_range && busy_q[r_id];
-  assign r_beat = count_q[r_id];
+  assign r_known  = r_valid_q && r_id_in_range && id_busy_q[r_id];
+  assign r_slot   = slot_of_q[r_id];
+  assign r_beat   = count_q[r_id];
   assign r_at_len = (r_beat == len_q[r_id]);
-  assign r_extra = done_q[r_id];
-  assign r_proto = r_extra || (r_q.last != r_at_len);
-  assign r_accept = r_known && !r_extra;
-  assign r_fail = r_q.resp[1] || r_proto;
-  assign r_done = r_accept && (r_q.last || r_at_len);
-  assign r_keep = r_accept && !discard_q[r_id] && !kill_i;
+  assign r_proto  = (r_q.last != r_at_len);
+  assign r_fail   = r_q.resp[1] || r_proto;
+  assign r_done   = r_known && (r_q.last || r_at_len);
+  assign r_keep   = r_known && !discard_q[r_id] && !kill_i;
+
+  // the id is free again after its last beat, its slot waits for the client
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      land_valid_q <= 1'b0;
+      land_id_q <= '0;
+    end else begin
+      land_valid_q <= r_done && r_keep;
+      land_id_q <= r_id;
+    end
+  end
 
   // first error of a kept burst
   assign err_now = r_valid_q && !kill_i &&
-      (!(r_id_in_range && busy_q[r_id]) || (r_fail && !discard_q[r_id] && !fail_q[r_id]));
+      (!(r_id_in_range && id_busy_q[r_id]) || (r_fail && !discard_q[r_id] && !id_fail_q[r_id]));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -256,7 +366,7 @@ module irz_rd_engine_port #(
       err_unknown_q <= 1'b0;
     end else begin
       err_pending_q <= err_now;
-      err_unknown_q <= !(r_id_in_range && busy_q[r_id]);
+      err_unknown_q <= !(r_id_in_range && id_busy_q[r_id]);
     end
   end
 
@@ -267,7 +377,7 @@ module irz_rd_engine_port #(
   ) u_addr_ram (
       .clk_i  (clk_i),
       .we_i   (issue),
-      .waddr_i(cand_q),
+      .waddr_i(id_cand_q),
       .wdata_i({ar_in.addr[AddrW-1-:LineW], {(AddrW - LineW) {1'b0}}}),
       .re_i   (err_now),
       .raddr_i(r_id),
@@ -299,19 +409,19 @@ module irz_rd_engine_port #(
     );
 
     assign bank_req_any[b] = |bank_req;
-    assign bank_id[b] = fetch_id_i[bank_client[b]];
+    assign bank_slot[b] = fetch_slot_i[bank_client[b]];
     assign free_valid[b] = bank_req_any[b] && fetch_last_i[bank_client[b]];
 
     irz_ram_1r1w #(
         .Width(irz_pkg::AxiDataW),
-        .Depth(NumIds)
+        .Depth(NumSlots)
     ) u_rob (
         .clk_i  (clk_i),
         .we_i   (r_keep && (r_beat == BeatW'(b))),
-        .waddr_i(r_id),
+        .waddr_i(r_slot),
         .wdata_i(r_q.data),
         .re_i   (bank_req_any[b]),
-        .raddr_i(bank_id[b]),
+        .raddr_i(bank_slot[b]),
         .rdata_o(bank_rdata_o[b])
     );
   end
@@ -325,57 +435,89 @@ module irz_rd_engine_port #(
 
   // id table next state
   always_comb begin
-    busy_d = busy_q;
+    id_busy_d = id_busy_q;
     discard_d = discard_q;
-    done_d = done_q;
-    fail_d = fail_q;
+    id_fail_d = id_fail_q;
     count_d = count_q;
     len_d = len_q;
+    slot_of_d = slot_of_q;
     owner_d = owner_q;
 
-    if (r_accept) begin
+    if (r_known) begin
       count_d[r_id] = r_beat + 1'b1;
-      done_d[r_id]  = r_done;
-    end
-    if (r_known && r_fail) begin
-      fail_d[r_id] = 1'b1;
-    end
-
-    for (int b = 0; b < NumBanks; b++) begin
-      if (free_valid[b]) begin
-        busy_d[bank_id[b]] = 1'b0;
+      if (r_fail) begin
+        id_fail_d[r_id] = 1'b1;
+      end
+      if (r_done) begin
+        id_busy_d[r_id] = 1'b0;
+        discard_d[r_id] = 1'b0;
       end
     end
 
     if (issue) begin
-      busy_d[cand_q] = 1'b1;
-      discard_d[cand_q] = 1'b0;
-      done_d[cand_q] = 1'b0;
-      fail_d[cand_q] = 1'b0;
-      count_d[cand_q] = '0;
-      len_d[cand_q] = issue_req_i[issue_client].len;
-      owner_d[cand_q] = issue_client;
+      id_busy_d[id_cand_q] = 1'b1;
+      discard_d[id_cand_q] = 1'b0;
+      id_fail_d[id_cand_q] = 1'b0;
+      count_d[id_cand_q] = '0;
+      len_d[id_cand_q] = issue_req_i[issue_client].len;
+      slot_of_d[id_cand_q] = slot_cand_q;
+      owner_d[id_cand_q] = issue_client;
     end
 
-    // kill marks every outstanding burst for discard. a complete burst frees its id at once and the
-    // others free theirs on their last beat, so no id is reused while the memory still owes beats.
+    // kill marks every id still owed by the memory for discard. each is freed by its last beat,
+    // so no id is reused while beats are owed on it.
     if (kill_i) begin
-      discard_d = busy_d;
+      discard_d = id_busy_d;
     end
-    release_ids = done_d & discard_d;
-    busy_d = busy_d & ~release_ids;
-    discard_d = discard_d & ~release_ids;
+  end
+
+  // slot table next state
+  always_comb begin
+    slot_busy_d = slot_busy_q;
+    done_d = done_q;
+    fail_d = fail_q;
+
+    if (r_keep) begin
+      if (r_fail) begin
+        fail_d[r_slot] = 1'b1;
+      end
+      if (r_done) begin
+        done_d[r_slot] = 1'b1;
+      end
+    end
+
+    for (int b = 0; b < NumBanks; b++) begin
+      if (free_valid[b]) begin
+        slot_busy_d[bank_slot[b]] = 1'b0;
+      end
+    end
+
+    if (issue) begin
+      slot_busy_d[slot_cand_q] = 1'b1;
+      done_d[slot_cand_q] = 1'b0;
+      fail_d[slot_cand_q] = 1'b0;
+    end
+
+    // a discarded id never writes its slot, so kill frees every slot at once
+    if (kill_i) begin
+      slot_busy_d = '0;
+      done_d = '0;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q <= '0;
+      id_busy_q <= '0;
       discard_q <= '0;
+      id_fail_q <= '0;
+      slot_busy_q <= '0;
       done_q <= '0;
       fail_q <= '0;
     end else begin
-      busy_q <= busy_d;
+      id_busy_q <= id_busy_d;
       discard_q <= discard_d;
+      id_fail_q <= id_fail_d;
+      slot_busy_q <= slot_busy_d;
       done_q <= done_d;
       fail_q <= fail_d;
     end
@@ -383,19 +525,53 @@ module irz_rd_engine_port #(
 
   // burst fields are written at allocation and read only while the id is busy.
   always_ff @(posedge clk_i) begin
-    count_q <= count_d;
-    len_q   <= len_d;
-    owner_q <= owner_d;
+    count_q   <= count_d;
+    len_q     <= len_d;
+    slot_of_q <= slot_of_d;
+    owner_q   <= owner_d;
   end
 
-  assign busy_o = (|busy_q) || r_valid_q || err_pending_q;
+  assign busy_o = (|id_busy_q) || (|slot_busy_q) || r_valid_q || land_valid_q || err_pending_q;
 
 `ifndef SYNTHESIS
+  logic [ClientW-1:0] slot_owner_q[NumSlots];
+  logic [  BeatW-1:0] slot_len_q  [NumSlots];
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      slot_owner_q[slot_cand_q] <= issue_client;
+      slot_len_q[slot_cand_q]   <= issue_req_i[issue_client].len;
+    end
+  end
+
   function automatic int unsigned kept_ids_of(logic [ClientW-1:0] client);
     int unsigned n = 0;
     for (int i = 0; i < NumIds; i++) begin
-      if (busy_q[i] && !discard_q[i] && (owner_q[i] == client)) begin
+      if (id_busy_q[i] && !discard_q[i] && (owner_q[i] == client)) begin
         n++;
+      end
+    end
+    if (land_valid_q && (owner_q[land_id_q] == client)) begin
+      n++;
+    end
+    return n;
+  endfunction
+
+  function automatic int unsigned slots_of(logic [ClientW-1:0] client);
+    int unsigned n = 0;
+    for (int i = 0; i < NumSlots; i++) begin
+      if (slot_busy_q[i] && (slot_owner_q[i] == client)) begin
+        n++;
+      end
+    end
+    return n;
+  endfunction
+
+  function automatic int unsigned shared_slots_held();
+    int unsigned n = 0;
+    for (int c = 0; c < NumClients; c++) begin
+      if (int'(slot_used_q[c]) > int'(irz_pkg::rd_slot_reserve(Cfg, c))) begin
+        n += int'(slot_used_q[c]) - int'(irz_pkg::rd_slot_reserve(Cfg, c));
       end
     end
     return n;
@@ -410,12 +586,13 @@ module irz_rd_engine_port #(
   assert property (p_ar_hold);
 
   property p_issue_free_id;
-    @(posedge clk_i) disable iff (!rst_ni) issue |-> !busy_q[cand_q];
+    @(posedge clk_i) disable iff (!rst_ni) issue |-> !id_busy_q[id_cand_q] && !slot_busy_q[slot_cand_q];
   endproperty
   assert property (p_issue_free_id);
 
   property p_cand_free;
-    @(posedge clk_i) disable iff (!rst_ni) cand_valid_q |-> !busy_q[cand_q];
+    @(posedge clk_i) disable iff (!rst_ni)
+    (!id_cand_valid_q || !id_busy_q[id_cand_q]) && (!slot_cand_valid_q || !slot_busy_q[slot_cand_q]);
   endproperty
   assert property (p_cand_free);
 
@@ -425,37 +602,40 @@ module irz_rd_engine_port #(
   assert property (p_no_issue_in_kill);
 
   property p_r_known_id;
-    @(posedge clk_i) disable iff (!rst_ni) r_valid_q |-> r_id_in_range && busy_q[r_id];
+    @(posedge clk_i) disable iff (!rst_ni) r_valid_q |-> r_id_in_range && id_busy_q[r_id];
   endproperty
   assert property (p_r_known_id);
-
-  property p_r_beats_within_len;
-    @(posedge clk_i) disable iff (!rst_ni) r_known |-> !r_extra;
-  endproperty
-  assert property (p_r_beats_within_len);
 
   property p_r_last_matches_len;
     @(posedge clk_i) disable iff (!rst_ni) r_known |-> (r_q.last == r_at_len);
   endproperty
   assert property (p_r_last_matches_len);
 
+  // a kept id owns a slot that is busy and not yet complete
+  property p_kept_id_slot;
+    @(posedge clk_i) disable iff (!rst_ni)
+    r_known && !discard_q[r_id] |-> slot_busy_q[r_slot] && !done_q[r_slot];
+  endproperty
+  assert property (p_kept_id_slot);
+
   for (genvar b = 0; b < NumBanks; b++) begin : gen_bank_check
     property p_fetch_done_and_owned;
       @(posedge clk_i) disable iff (!rst_ni)
-      bank_req_any[b] |-> busy_q[bank_id[b]] && done_q[bank_id[b]] && !discard_q[bank_id[b]] &&
-          (owner_q[bank_id[b]] == bank_client[b]);
+      bank_req_any[b] |-> slot_busy_q[bank_slot[b]] && done_q[bank_slot[b]] &&
+          (slot_owner_q[bank_slot[b]] == bank_client[b]);
     endproperty
     assert property (p_fetch_done_and_owned);
 
     property p_fetch_last_at_len;
       @(posedge clk_i) disable iff (!rst_ni)
-      bank_req_any[b] |-> fetch_last_i[bank_client[b]] == (BeatW'(b) == len_q[bank_id[b]]);
+      bank_req_any[b] |-> fetch_last_i[bank_client[b]] == (BeatW'(b) == slot_len_q[bank_slot[b]]);
     endproperty
     assert property (p_fetch_last_at_len);
 
     if (b > 0) begin : gen_len_check
       property p_fetch_within_len;
-        @(posedge clk_i) disable iff (!rst_ni) bank_req_any[b] |-> len_q[bank_id[b]] >= BeatW'(b);
+        @(posedge clk_i) disable iff (!rst_ni)
+        bank_req_any[b] |-> slot_len_q[bank_slot[b]] >= BeatW'(b);
       endproperty
       assert property (p_fetch_within_len);
     end
@@ -463,34 +643,49 @@ module irz_rd_engine_port #(
 
   for (genvar c = 0; c < NumClients; c++) begin : gen_client_check
     localparam int unsigned Quota = irz_pkg::rd_quota(Cfg, c);
+    localparam int unsigned Cap = irz_pkg::rd_slot_cap(Cfg, c);
 
     property p_quota_kept;
-      @(posedge clk_i) disable iff (!rst_ni) used_q[c] <= UsedW'(Quota);
+      @(posedge clk_i) disable iff (!rst_ni)
+      (id_used_q[c] <= IdUsedW'(Quota)) && (slot_used_q[c] <= SlotUsedW'(Cap));
     endproperty
     assert property (p_quota_kept);
 
     property p_quota_counts_ids;
-      @(posedge clk_i) disable iff (!rst_ni) used_q[c] == UsedW'(kept_ids_of(
+      @(posedge clk_i) disable iff (!rst_ni) id_used_q[c] == IdUsedW'(kept_ids_of(
           ClientW'(c)
       ));
     endproperty
     assert property (p_quota_counts_ids);
+
+    property p_slot_count;
+      @(posedge clk_i) disable iff (!rst_ni) slot_used_q[c] == SlotUsedW'(slots_of(
+          ClientW'(c)
+      ));
+    endproperty
+    assert property (p_slot_count);
   end
 
+  property p_shared_count;
+    @(posedge clk_i) disable iff (!rst_ni)
+    (shared_used_q == SlotUsedW'(shared_slots_held())) && (shared_used_q <= SlotUsedW'(SharedSlots));
+  endproperty
+  assert property (p_shared_count);
+
   property p_count_below_len;
-    @(posedge clk_i) disable iff (!rst_ni) r_known && !r_extra |-> r_beat <= len_q[r_id];
+    @(posedge clk_i) disable iff (!rst_ni) r_known |-> r_beat <= len_q[r_id];
   endproperty
   assert property (p_count_below_len);
 
   property p_discard_only_busy;
-    @(posedge clk_i) disable iff (!rst_ni) (discard_q & ~busy_q) == '0;
+    @(posedge clk_i) disable iff (!rst_ni) (discard_q & ~id_busy_q) == '0;
   endproperty
   assert property (p_discard_only_busy);
 
   property p_kill_discards_all;
     @(posedge clk_i) disable iff (!rst_ni) $past(
         kill_i
-    ) |-> discard_q == busy_q;
+    ) |-> (discard_q == id_busy_q) && (slot_busy_q == '0);
   endproperty
   assert property (p_kill_discards_all);
 `endif

@@ -29,7 +29,8 @@ module irz_meta_colidx #(
 
   localparam int unsigned NumCtx = Cfg.NumUnits * Cfg.SpmvCtxPerUnit;
   localparam int unsigned CtxIdxW = $clog2(NumCtx);
-  localparam int unsigned TagDepth = 32;
+  // two requests per id of the RdMetaIdx quota, so the tags never hold back the read engine
+  localparam int unsigned TagDepth = 2 * Cfg.NumRdPorts * rd_quota(Cfg, int'(RdMetaIdx));
 
   typedef logic [IdxPerBeat-1:0][31:0] index_beat_t;
 

@@ -37,11 +37,19 @@ module irz_spmv_idx_buf #(
     input  logic                        [             SlotW-1:0] fill_slot_i,
     // head entry of every context
     output logic                        [            NumCtx-1:0] head_ready_o,
-    output logic                        [             SlotW-1:0] head_slot_o         [NumCtx],
     output logic                        [                   5:0] head_off_o          [NumCtx],
     output logic                        [            NumCtx-1:0] head_edge_o,
     input  logic                                                 head_pop_i,
-    input  logic                        [              CtxW-1:0] head_pop_ctx_i
+    input  logic                        [              CtxW-1:0] head_pop_ctx_i,
+    // x block of every head, read from the gather banks ahead of the pick
+    output logic                                                 xrd_valid_o,
+    output logic                        [             SlotW-1:0] xrd_slot_o,
+    output logic                        [                   5:0] xrd_off_o,
+    input  logic                                                 xrd_grant_i,
+    input  logic                        [             2*128-1:0] xrd_data_i,
+    input  logic                                                 xbuf_read_i,
+    input  logic                        [              CtxW-1:0] xbuf_ctx_i,
+    output logic                        [             2*128-1:0] xbuf_data_o
 );
 
   import irz_pkg::*;
@@ -88,6 +96,8 @@ module irz_spmv_idx_buf #(
   logic               [                LookW:0] count_q       [NumCtx];
   logic               [             NumCtx-1:0] head_valid_q;
   logic               [             NumCtx-1:0] head_xready_q;
+  logic               [             NumCtx-1:0] head_xhave_q;
+  logic               [             NumCtx-1:0] head_xpend_q;
   logic               [             NumCtx-1:0] loading_q;
   entry_t                                       head_q        [NumCtx];
 
@@ -99,6 +109,18 @@ module irz_spmv_idx_buf #(
   logic               [               CtxW-1:0] load_ctx_q;
   entry_t                                       ram_rdata;
   entry_t                                       load_entry;
+
+  // head x reads
+  logic               [             NumCtx-1:0] xwant;
+  logic               [             NumCtx-1:0] xwant_grant;
+  logic               [               CtxW-1:0] xwant_ctx;
+  logic                                         xreq_load;
+  logic                                         xreq_valid_q;
+  logic               [               CtxW-1:0] xreq_ctx_q;
+  logic               [              SlotW-1:0] xreq_slot_q;
+  logic               [                    5:0] xreq_off_q;
+  logic                                         xwr_valid_q;
+  logic               [               CtxW-1:0] xwr_ctx_q;
 
   // Every beat has a slot reserved when its request is issued, so a unit that falls behind
   // never stalls the index beats shared with the other units.
@@ -214,6 +236,8 @@ module irz_spmv_idx_buf #(
       load_ctx_q <= '0;
       head_valid_q <= '0;
       head_xready_q <= '0;
+      head_xhave_q <= '0;
+      head_xpend_q <= '0;
       loading_q <= '0;
       for (int c = 0; c < NumCtx; c++) begin
         resv_q[c]  <= '0;
@@ -226,6 +250,8 @@ module irz_spmv_idx_buf #(
       load_valid_q <= 1'b0;
       head_valid_q <= '0;
       head_xready_q <= '0;
+      head_xhave_q <= '0;
+      head_xpend_q <= '0;
       loading_q <= '0;
       for (int c = 0; c < NumCtx; c++) begin
         resv_q[c]  <= '0;
@@ -265,6 +291,18 @@ module irz_spmv_idx_buf #(
         end else if (fill_valid_i && (fill_slot_i == head_q[c].slot)) begin
           head_xready_q[c] <= 1'b1;
         end
+
+        // x block of the head
+        if (head_pop_i && (head_pop_ctx_i == CtxW'(c))) begin
+          head_xhave_q[c] <= 1'b0;
+        end else if (xwr_valid_q && (xwr_ctx_q == CtxW'(c))) begin
+          head_xhave_q[c] <= 1'b1;
+        end
+        if (xreq_load && xwant_grant[c]) begin
+          head_xpend_q[c] <= 1'b1;
+        end else if (xwr_valid_q && (xwr_ctx_q == CtxW'(c))) begin
+          head_xpend_q[c] <= 1'b0;
+        end
       end
     end
   end
@@ -272,15 +310,77 @@ module irz_spmv_idx_buf #(
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
       free_o[c] = (LookW + 1)'(Look) - resv_q[c];
-      head_ready_o[c] = head_valid_q[c] && head_xready_q[c];
-      head_slot_o[c] = head_q[c].slot;
+      head_ready_o[c] = head_valid_q[c] && head_xhave_q[c];
       head_off_o[c] = head_q[c].off;
       head_edge_o[c] = head_q[c].edge_block;
     end
   end
 
+  // x reads of the heads. The x block is copied into the head buffer as soon as the line is
+  // filled, so a gather bank collision delays the copy and not the pick.
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      xwant[c] = head_valid_q[c] && head_xready_q[c] && !head_xhave_q[c] && !head_xpend_q[c];
+    end
+  end
+
+  irz_rr_arb #(
+      .N(NumCtx)
+  ) u_xread_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (xwant),
+      .grant_o    (xwant_grant),
+      .grant_idx_o(xwant_ctx),
+      .advance_i  (xreq_load)
+  );
+
+  assign xreq_load = (|xwant) && (!xreq_valid_q || xrd_grant_i) && !clear_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      xreq_valid_q <= 1'b0;
+      xreq_ctx_q <= '0;
+      xreq_slot_q <= '0;
+      xreq_off_q <= '0;
+      xwr_valid_q <= 1'b0;
+      xwr_ctx_q <= '0;
+    end else if (clear_i) begin
+      xreq_valid_q <= 1'b0;
+      xwr_valid_q  <= 1'b0;
+    end else begin
+      if (xreq_load) begin
+        xreq_valid_q <= 1'b1;
+        xreq_ctx_q   <= xwant_ctx;
+        xreq_slot_q  <= head_q[xwant_ctx].slot;
+        xreq_off_q   <= head_q[xwant_ctx].off;
+      end else if (xrd_grant_i) begin
+        xreq_valid_q <= 1'b0;
+      end
+      xwr_valid_q <= xreq_valid_q && xrd_grant_i;
+      xwr_ctx_q   <= xreq_ctx_q;
+    end
+  end
+
+  assign xrd_valid_o = xreq_valid_q && !clear_i;
+  assign xrd_slot_o  = xreq_slot_q;
+  assign xrd_off_o   = xreq_off_q;
+
+  irz_ram_1r1w #(
+      .Width(2 * 128),
+      .Depth(NumCtx)
+  ) u_xbuf (
+      .clk_i  (clk_i),
+      .we_i   (xwr_valid_q),
+      .waddr_i(xwr_ctx_q),
+      .wdata_i(xrd_data_i),
+      .re_i   (xbuf_read_i),
+      .raddr_i(xbuf_ctx_i),
+      .rdata_o(xbuf_data_o)
+  );
+
   assign busy_o = beat_valid || l1_valid_q || load_valid_q || (|loading_q) || (|head_valid_q) ||
-      (|refill_req);
+      (|refill_req) || xreq_valid_q || xwr_valid_q;
 
 `ifndef SYNTHESIS
   property p_look_hold;
@@ -290,6 +390,23 @@ module irz_spmv_idx_buf #(
     );
   endproperty
   assert property (p_look_hold);
+
+  property p_xread_filled_head;
+    @(posedge clk_i) disable iff (!rst_ni || clear_i)
+    xrd_valid_o |-> head_valid_q[xreq_ctx_q] && head_xready_q[xreq_ctx_q] &&
+        head_xpend_q[xreq_ctx_q] && (head_q[xreq_ctx_q].slot == xreq_slot_q);
+  endproperty
+  assert property (p_xread_filled_head);
+
+  property p_xread_hold;
+    @(posedge clk_i) disable iff (!rst_ni || clear_i)
+    xrd_valid_o && !xrd_grant_i |=> xrd_valid_o && $stable(
+        xrd_slot_o
+    ) && $stable(
+        xrd_off_o
+    );
+  endproperty
+  assert property (p_xread_hold);
 
   property p_pop_only_ready_head;
     @(posedge clk_i) disable iff (!rst_ni || clear_i) head_pop_i |-> head_ready_o[head_pop_ctx_i];

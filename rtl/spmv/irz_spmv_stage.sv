@@ -47,6 +47,8 @@ module irz_spmv_stage #(
   logic        [          RelBeatW-1:0] freed_q      [NumCtx];
 
   logic        [            NumCtx-1:0] want;
+  logic        [            NumCtx-1:0] urgent;
+  logic        [            NumCtx-1:0] arb_req;
   logic        [                   2:0] burst        [NumCtx];
   logic        [            NumCtx-1:0] grant;
   logic        [              CtxW-1:0] grant_ctx;
@@ -74,15 +76,19 @@ module irz_spmv_stage #(
       held = fetched_q[c] - freed_q[c];
       want[c] = active_i[c] && (left != '0) &&
           ((held + RelBeatW'(burst[c])) <= RelBeatW'(StageWords));
+      urgent[c] = want[c] && (held < RelBeatW'(StageWords / 2));
     end
   end
+
+  // a context with less than half its staging in use, as at a row start, goes first
+  assign arb_req = (|urgent) ? urgent : want;
 
   irz_rr_arb #(
       .N(NumCtx)
   ) u_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (want),
+      .req_i      (arb_req),
       .grant_o    (grant),
       .grant_idx_o(grant_ctx),
       .advance_i  (pick)

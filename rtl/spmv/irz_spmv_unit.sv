@@ -87,7 +87,6 @@ module irz_spmv_unit #(
   logic       [            2:0] beat_reserve_beats;
   logic                         idx_busy;
   logic       [     NumCtx-1:0] head_ready;
-  logic       [      SlotW-1:0] head_slot          [NumCtx];
   logic       [            5:0] head_off           [NumCtx];
   logic       [     NumCtx-1:0] head_edge;
 
@@ -108,7 +107,9 @@ module irz_spmv_unit #(
   logic       [       CtxW-1:0] pick_ctx;
   logic       [     StageW-1:0] pick_word;
   logic       [            1:0] pick_sub;
-  logic       [      SlotW-1:0] pick_slot;
+  logic                         xbuf_read;
+  logic       [       CtxW-1:0] xbuf_ctx;
+  logic       [      2*128-1:0] xbuf_data;
   logic       [            5:0] pick_xoff;
   logic       [            3:0] pick_kmask;
   logic       [            3:0] pick_rmask;
@@ -143,7 +144,6 @@ module irz_spmv_unit #(
       .open_addr_o    (open_addr),
       .open_beats_o   (open_beats),
       .head_ready_i   (head_ready),
-      .head_slot_i    (head_slot),
       .head_off_i     (head_off),
       .head_edge_i    (head_edge),
       .arrived_i      (arrived),
@@ -152,7 +152,6 @@ module irz_spmv_unit #(
       .pick_ctx_o     (pick_ctx),
       .pick_word_o    (pick_word),
       .pick_sub_o     (pick_sub),
-      .pick_slot_o    (pick_slot),
       .pick_xoff_o    (pick_xoff),
       .pick_kmask_o   (pick_kmask),
       .pick_rmask_o   (pick_rmask),
@@ -217,11 +216,18 @@ module irz_spmv_unit #(
       .fill_valid_i        (fill_valid_i),
       .fill_slot_i         (fill_slot_i),
       .head_ready_o        (head_ready),
-      .head_slot_o         (head_slot),
       .head_off_o          (head_off),
       .head_edge_o         (head_edge),
       .head_pop_i          (issue_pick),
-      .head_pop_ctx_i      (pick_ctx)
+      .head_pop_ctx_i      (pick_ctx),
+      .xrd_valid_o         (xrd_valid_o),
+      .xrd_slot_o          (xrd_slot_o),
+      .xrd_off_o           (xrd_off_o),
+      .xrd_grant_i         (xrd_grant_i),
+      .xrd_data_i          (xrd_data_i),
+      .xbuf_read_i         (xbuf_read),
+      .xbuf_ctx_i          (xbuf_ctx),
+      .xbuf_data_o         (xbuf_data)
   );
 
   irz_spmv_stage #(
@@ -264,7 +270,6 @@ module irz_spmv_unit #(
       .pick_ctx_i    (pick_ctx),
       .pick_word_i   (pick_word),
       .pick_sub_i    (pick_sub),
-      .pick_slot_i   (pick_slot),
       .pick_xoff_i   (pick_xoff),
       .pick_kmask_i  (pick_kmask),
       .pick_rmask_i  (pick_rmask),
@@ -276,11 +281,9 @@ module irz_spmv_unit #(
       .stage_read_o  (stage_read),
       .stage_addr_o  (stage_addr),
       .stage_data_i  (stage_data),
-      .xrd_valid_o   (xrd_valid_o),
-      .xrd_slot_o    (xrd_slot_o),
-      .xrd_off_o     (xrd_off_o),
-      .xrd_grant_i   (xrd_grant_i),
-      .xrd_data_i    (xrd_data_i),
+      .xbuf_read_o   (xbuf_read),
+      .xbuf_ctx_o    (xbuf_ctx),
+      .xbuf_data_i   (xbuf_data),
       .spmv_valid_o  (spmv_valid_o),
       .spmv_ready_i  (spmv_ready_i),
       .spmv_prod_o   (spmv_prod_o),

@@ -2,7 +2,6 @@ module irz_spmv_unit_ctx #(
     parameter irz_pkg::irz_cfg_t Cfg = irz_pkg::IrzDefaultCfg,
     localparam int unsigned NumCtx = Cfg.SpmvCtxPerUnit,
     localparam int unsigned CtxW = $clog2(NumCtx),
-    localparam int unsigned SlotW = $clog2(Cfg.GatherLines),
     localparam int unsigned StageW = $clog2(Cfg.StageBlocksPerCtx),
     localparam int unsigned RelW = 40,
     localparam int unsigned RelBeatW = RelW - 6
@@ -26,7 +25,6 @@ module irz_spmv_unit_ctx #(
     output logic                   [        RelBeatW-1:0] open_beats_o,
     // head entries and staged words
     input  logic                   [          NumCtx-1:0] head_ready_i,
-    input  logic                   [           SlotW-1:0] head_slot_i    [NumCtx],
     input  logic                   [                 5:0] head_off_i     [NumCtx],
     input  logic                   [          NumCtx-1:0] head_edge_i,
     input  logic                   [        RelBeatW-1:0] arrived_i      [NumCtx],
@@ -36,7 +34,6 @@ module irz_spmv_unit_ctx #(
     output logic                   [            CtxW-1:0] pick_ctx_o,
     output logic                   [          StageW-1:0] pick_word_o,
     output logic                   [                 1:0] pick_sub_o,
-    output logic                   [           SlotW-1:0] pick_slot_o,
     output logic                   [                 5:0] pick_xoff_o,
     output logic                   [                 3:0] pick_kmask_o,
     output logic                   [                 3:0] pick_rmask_o,
@@ -71,7 +68,6 @@ module irz_spmv_unit_ctx #(
   logic       [RelBeatW-1:0] total_q     [NumCtx];
 
   logic       [  NumCtx-1:0] ready;
-  logic       [  NumCtx-1:0] sum_back;
   logic       [  NumCtx-1:0] issue_grant;
   logic       [    CtxW-1:0] issue_ctx;
   logic                      issue_pick;
@@ -93,22 +89,16 @@ module irz_spmv_unit_ctx #(
   assign open_beats_o = RelBeatW'(({34'd0, open_phase[5:0]} + (RelW'(assign_row_i.count) << blk_shift) -
                                    RelW'(1)) >> 6) + 1'b1;
 
-  // A context may issue again in the cycle its sum returns, because its running sum is read
-  // only after the multiply stages of the next product.
-  always_comb begin
-    for (int c = 0; c < NumCtx; c++) begin
-      sum_back[c] = res_valid_i && (res_ctx_i == CtxW'(c)) && !last_q[c];
-    end
-  end
-
-  // ready contexts
+  // ready contexts, from registered state only. a returning sum clears its context's in-flight
+  // flag for the next cycle and never reaches the pick in the same cycle, which keeps the sum
+  // path of the block unit off the pick.
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
       /* verilator lint_off UNUSEDSIGNAL */
       logic [RelW-1:0] end_byte;
       /* verilator lint_on UNUSEDSIGNAL */
       end_byte = blk_off_q[c] + (RelW'(1) << blk_shift) - RelW'(1);
-      ready[c] = valid_q[c] && !finish_q[c] && (!inflight_q[c] || sum_back[c]) && head_ready_i[c] &&
+      ready[c] = valid_q[c] && !finish_q[c] && !inflight_q[c] && head_ready_i[c] &&
           (arrived_i[c] > end_byte[RelW-1:6]);
     end
   end
@@ -134,7 +124,6 @@ module irz_spmv_unit_ctx #(
   assign pick_ctx_o = issue_ctx;
   assign pick_word_o = StageW'(blk_off_q[issue_ctx] >> 6);
   assign pick_sub_o = blk_off_q[issue_ctx][5:4];
-  assign pick_slot_o = head_slot_i[issue_ctx];
   assign pick_xoff_o = head_off_i[issue_ctx];
   assign pick_kmask_o = head_edge_i[issue_ctx] ? kmask_edge : 4'hF;
   assign pick_rmask_o = (row_q[issue_ctx] == cmd_i.mb - 1'b1) ? rmask_edge : 4'hF;
@@ -211,8 +200,7 @@ module irz_spmv_unit_ctx #(
   assert property (p_res_expected);
 
   property p_one_product_per_ctx;
-    @(posedge clk_i) disable iff (!rst_ni || clear_i)
-    issue_pick |-> !inflight_q[issue_ctx] || sum_back[issue_ctx];
+    @(posedge clk_i) disable iff (!rst_ni || clear_i) issue_pick |-> !inflight_q[issue_ctx];
   endproperty
   assert property (p_one_product_per_ctx);
 

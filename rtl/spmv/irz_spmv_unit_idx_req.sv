@@ -37,6 +37,8 @@ module irz_spmv_unit_idx_req #(
   axi_addr_t                         idx_addr_q        [NumCtx];
   logic              [   NumCtx-1:0] idx_want;
   logic              [IdxCountW-1:0] idx_take          [NumCtx];
+  logic              [   NumCtx-1:0] idx_urgent;
+  logic              [   NumCtx-1:0] idx_arb_req;
   logic              [   NumCtx-1:0] idx_grant;
   logic              [     CtxW-1:0] idx_grant_ctx;
   logic                              idx_pick;
@@ -60,15 +62,20 @@ module irz_spmv_unit_idx_req #(
       end
       idx_take[c] = take;
       idx_want[c] = active_i[c] && (left != '0) && ((LookW + 1)'(take) <= look_free_i[c]);
+      idx_urgent[c] = idx_want[c] &&
+          (look_free_i[c] > (LookW + 1)'(2 * Cfg.Lookahead - Cfg.Lookahead / 2));
     end
   end
+
+  // a context with fewer than half a request of indices queued, as at a row start, goes first
+  assign idx_arb_req = (|idx_urgent) ? idx_urgent : idx_want;
 
   irz_rr_arb #(
       .N(NumCtx)
   ) u_idx_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (idx_want),
+      .req_i      (idx_arb_req),
       .grant_o    (idx_grant),
       .grant_idx_o(idx_grant_ctx),
       .advance_i  (idx_pick)

@@ -2,7 +2,6 @@ module irz_spmv_unit_issue #(
     parameter irz_pkg::irz_cfg_t Cfg = irz_pkg::IrzDefaultCfg,
     localparam int unsigned NumCtx = Cfg.SpmvCtxPerUnit,
     localparam int unsigned CtxW = $clog2(NumCtx),
-    localparam int unsigned SlotW = $clog2(Cfg.GatherLines),
     localparam int unsigned StageW = $clog2(Cfg.StageBlocksPerCtx),
     localparam int unsigned RelBeatW = 34
 ) (
@@ -17,7 +16,6 @@ module irz_spmv_unit_issue #(
     input  logic                    [       CtxW-1:0] pick_ctx_i,
     input  logic                    [     StageW-1:0] pick_word_i,
     input  logic                    [            1:0] pick_sub_i,
-    input  logic                    [      SlotW-1:0] pick_slot_i,
     input  logic                    [            5:0] pick_xoff_i,
     input  logic                    [            3:0] pick_kmask_i,
     input  logic                    [            3:0] pick_rmask_i,
@@ -30,12 +28,10 @@ module irz_spmv_unit_issue #(
     output logic                                      stage_read_o,
     output logic                    [CtxW+StageW-1:0] stage_addr_o,
     input  irz_pkg::axi_data_t                        stage_data_i,
-    // gather read
-    output logic                                      xrd_valid_o,
-    output logic                    [      SlotW-1:0] xrd_slot_o,
-    output logic                    [            5:0] xrd_off_o,
-    input  logic                                      xrd_grant_i,
-    input  logic                    [      2*128-1:0] xrd_data_i,
+    // head x blocks
+    output logic                                      xbuf_read_o,
+    output logic                    [       CtxW-1:0] xbuf_ctx_o,
+    input  logic                    [      2*128-1:0] xbuf_data_i,
     // block unit
     output logic                                      spmv_valid_o,
     input  logic                                      spmv_ready_i,
@@ -59,7 +55,6 @@ module irz_spmv_unit_issue #(
     logic [CtxW-1:0]     ctx;
     logic [StageW-1:0]   word;
     logic [1:0]          sub;
-    logic [SlotW-1:0]    slot;
     logic [5:0]          xoff;
     logic [3:0]          kmask;
     logic [3:0]          rmask;
@@ -92,16 +87,15 @@ module irz_spmv_unit_issue #(
 
   assign fp64 = (dtype_i == TypeFp64);
 
-  // gather and staging reads of the picked block
+  // x and staging reads of the picked block
   assign credit_ok = (32'(out_count) + 32'(pend_q)) < OutDepth;
-  assign i1_fire = xrd_valid_o && xrd_grant_i;
+  assign i1_fire = i1_valid_q && !i1_phase2_q && credit_ok;
   assign i1_done = (i1_fire && !fp64) || i1_phase2_q;
   assign pick_ready_o = !i1_valid_q || i1_done;
   assign issue_pick = pick_valid_i && pick_ready_o;
 
-  assign xrd_valid_o = i1_valid_q && !i1_phase2_q && credit_ok;
-  assign xrd_slot_o = i1_q.slot;
-  assign xrd_off_o = i1_q.xoff;
+  assign xbuf_read_o = i1_fire;
+  assign xbuf_ctx_o = i1_q.ctx;
 
   assign stage_read_o = i1_fire || i1_phase2_q;
   assign stage_addr_o = {i1_q.ctx, i1_phase2_q ? i1_q.word + 1'b1 : i1_q.word};
@@ -132,7 +126,6 @@ module irz_spmv_unit_issue #(
             ctx: pick_ctx_i,
             word: pick_word_i,
             sub: pick_sub_i,
-            slot: pick_slot_i,
             xoff: pick_xoff_i,
             kmask: pick_kmask_i,
             rmask: pick_rmask_i,
@@ -157,20 +150,20 @@ module irz_spmv_unit_issue #(
   always_ff @(posedge clk_i) begin
     if (p1_valid_q && !p1_phase2_q) begin
       word0_q <= stage_data_i;
-      x_q <= xrd_data_i;
+      x_q <= xbuf_data_i;
     end
   end
 
   always_comb begin
     logic [2*128-1:0] x;
     logic [AxiDataW-1:0] w0;
-    x = p1_phase2_q ? x_q : xrd_data_i;
+    x = p1_phase2_q ? x_q : xbuf_data_i;
     w0 = p1_phase2_q ? word0_q : stage_data_i;
     out_in = '0;
     out_in.first = p1_q.first;
     out_in.prod.kmask = p1_q.kmask;
     out_in.prod.rmask = p1_q.rmask;
-    out_in.prod.ctx = 4'(p1_q.ctx);
+    out_in.prod.ctx = SpmvUnitCtxW'(p1_q.ctx);
     case (dtype_i)
       TypeFp64: begin
         out_in.prod.a = {stage_data_i, word0_q};

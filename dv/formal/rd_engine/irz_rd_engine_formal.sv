@@ -384,4 +384,26 @@ module irz_rd_engine_formal #(
   end
 `endif
 
+`ifdef REACH
+  // states the bounded proof must reach: a full id table and full reorder slots on a port, and a
+  // third burst on a port, which reuses an id and a reorder slot
+  logic [1:0] ar_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_count_q <= '0;
+    end else if (ar_take[0] && (ar_count_q != 2'd3)) begin
+      ar_count_q <= ar_count_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      cover (u_dut.gen_port[0].u_port.id_busy_q == '1);
+      cover (u_dut.gen_port[0].u_port.slot_busy_q == '1);
+      cover (ar_count_q == 2'd3);
+    end
+  end
+`endif
+
 endmodule

@@ -9,8 +9,10 @@ module spmv_tb;
   int unsigned     seed;
   longint unsigned watchdog;
 
+  // the clock starts after the falling edge of the reset, so every flop is reset before it
   initial begin
     clk = 1'b0;
+    #2;
     forever #1 clk = !clk;
   end
 
@@ -37,6 +39,8 @@ module spmv_tb;
       $dumpvars(0, spmv_tb);
     end
     $display("spmv_tb: seed %0d", seed);
+    rst_n = 1'b1;
+    #1;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;

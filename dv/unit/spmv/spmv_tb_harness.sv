@@ -177,83 +177,112 @@ module spmv_tb_harness #(
       .spmv_res_i         (res),
       .y_wr_valid_o       (y_valid),
       .y_wr_ready_i       (y_ready),
-      .y_wr_o             (y_beat)
+      .y_wr_o             (y_beat),
+      .cblk_valid_i       (1'b0),
+      .cblk_ready_o       (),
+      .cblk_i             ('0)
   );
 
-  // memory clients
-  spmv_tb_rd #(
-      .MaxBursts(16)
-  ) u_row_mem (
+  // memory clients through the read engine, so the ID quotas, reorder slots and port sharing of the
+  // design apply
+  localparam int unsigned NumPorts = Cfg.NumRdPorts;
+
+  logic        [NumRdClients-1:0] rd_req_valid;
+  logic        [NumRdClients-1:0] rd_req_ready;
+  irz_rd_req_t                    rd_req       [NumRdClients];
+  logic        [NumRdClients-1:0] rd_rsp_valid;
+  logic        [NumRdClients-1:0] rd_rsp_ready;
+  irz_rd_rsp_t                    rd_rsp       [NumRdClients];
+  axi_rd_req_t                    axi_req      [    NumPorts];
+  axi_rd_rsp_t                    axi_rsp      [    NumPorts];
+  logic                           rd_idle;
+  logic                           rd_err_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  irz_err_t                       rd_err;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    rd_req_valid = '0;
+    rd_rsp_ready = '1;
+    for (int c = 0; c < NumRdClients; c++) begin
+      rd_req[c] = '0;
+    end
+    rd_req_valid[RdMetaRow] = row_req_valid;
+    rd_req[RdMetaRow] = row_req;
+    rd_rsp_ready[RdMetaRow] = row_rsp_ready;
+    rd_req_valid[RdMetaIdx] = idx_req_valid;
+    rd_req[RdMetaIdx] = idx_req;
+    rd_rsp_ready[RdMetaIdx] = idx_rsp_ready;
+    for (int u = 0; u < NumUnits; u++) begin
+      rd_req_valid[RdSpmvA0+u] = a_req_valid[u];
+      rd_req[RdSpmvA0+u] = a_req[u];
+      rd_rsp_ready[RdSpmvA0+u] = a_rsp_ready[u];
+    end
+    for (int c = 0; c < 2; c++) begin
+      rd_req_valid[RdGather0+c] = x_req_valid[c];
+      rd_req[RdGather0+c] = x_req[c];
+      rd_rsp_ready[RdGather0+c] = x_rsp_ready[c];
+    end
+    rd_req_valid[RdYOld] = yold_req_valid;
+    rd_req[RdYOld] = yold_req;
+    rd_rsp_ready[RdYOld] = yold_rsp_ready;
+  end
+
+  assign row_req_ready = rd_req_ready[RdMetaRow];
+  assign row_rsp_valid = rd_rsp_valid[RdMetaRow];
+  assign row_rsp = rd_rsp[RdMetaRow];
+  assign idx_req_ready = rd_req_ready[RdMetaIdx];
+  assign idx_rsp_valid = rd_rsp_valid[RdMetaIdx];
+  assign idx_rsp = rd_rsp[RdMetaIdx];
+  for (genvar u = 0; u < NumUnits; u++) begin : gen_a_rsp
+    assign a_req_ready[u] = rd_req_ready[RdSpmvA0+u];
+    assign a_rsp_valid[u] = rd_rsp_valid[RdSpmvA0+u];
+    assign a_rsp[u] = rd_rsp[RdSpmvA0+u];
+  end
+  for (genvar c = 0; c < 2; c++) begin : gen_x_rsp
+    assign x_req_ready[c] = rd_req_ready[RdGather0+c];
+    assign x_rsp_valid[c] = rd_rsp_valid[RdGather0+c];
+    assign x_rsp[c] = rd_rsp[RdGather0+c];
+  end
+  assign yold_req_ready = rd_req_ready[RdYOld];
+  assign yold_rsp_valid = rd_rsp_valid[RdYOld];
+  assign yold_rsp = rd_rsp[RdYOld];
+
+  irz_rd_engine #(
+      .Cfg(Cfg)
+  ) u_rd (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .kill_i     (kill),
-      .req_valid_i(row_req_valid),
-      .req_ready_o(row_req_ready),
-      .req_i      (row_req),
-      .rsp_valid_o(row_rsp_valid),
-      .rsp_ready_i(row_rsp_ready),
-      .rsp_o      (row_rsp)
+      .idle_o     (rd_idle),
+      .err_valid_o(rd_err_valid),
+      .err_o      (rd_err),
+      .req_valid_i(rd_req_valid),
+      .req_ready_o(rd_req_ready),
+      .req_i      (rd_req),
+      .rsp_valid_o(rd_rsp_valid),
+      .rsp_ready_i(rd_rsp_ready),
+      .rsp_o      (rd_rsp),
+      .axi_req_o  (axi_req),
+      .axi_rsp_i  (axi_rsp)
   );
 
-  spmv_tb_rd #(
-      .MaxBursts(Large ? 32 : 8)
-  ) u_idx_mem (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .kill_i     (kill),
-      .req_valid_i(idx_req_valid),
-      .req_ready_o(idx_req_ready),
-      .req_i      (idx_req),
-      .rsp_valid_o(idx_rsp_valid),
-      .rsp_ready_i(idx_rsp_ready),
-      .rsp_o      (idx_rsp)
-  );
-
-  for (genvar u = 0; u < NumUnits; u++) begin : gen_a_mem
-    spmv_tb_rd #(
-        .MaxBursts(Large ? 96 : 16)
-    ) u_a_mem (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .kill_i     (kill),
-        .req_valid_i(a_req_valid[u]),
-        .req_ready_o(a_req_ready[u]),
-        .req_i      (a_req[u]),
-        .rsp_valid_o(a_rsp_valid[u]),
-        .rsp_ready_i(a_rsp_ready[u]),
-        .rsp_o      (a_rsp[u])
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_port
+    spmv_tb_axi_rd #(
+        .NumIds(Cfg.RdIds)
+    ) u_mem (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .axi_req_i(axi_req[p]),
+        .axi_rsp_o(axi_rsp[p])
     );
   end
 
-  for (genvar c = 0; c < 2; c++) begin : gen_x_mem
-    spmv_tb_rd #(
-        .MaxBursts(24)
-    ) u_x_mem (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .kill_i     (kill),
-        .req_valid_i(x_req_valid[c]),
-        .req_ready_o(x_req_ready[c]),
-        .req_i      (x_req[c]),
-        .rsp_valid_o(x_rsp_valid[c]),
-        .rsp_ready_i(x_rsp_ready[c]),
-        .rsp_o      (x_rsp[c])
-    );
+  always @(posedge clk_i) begin
+    if (rst_ni && rd_err_valid) begin
+      $fatal(1, "read engine reported an error without an error response");
+    end
   end
-
-  spmv_tb_rd #(
-      .MaxBursts(Large ? 32 : 8)
-  ) u_yold_mem (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .kill_i     (kill),
-      .req_valid_i(yold_req_valid),
-      .req_ready_o(yold_req_ready),
-      .req_i      (yold_req),
-      .rsp_valid_o(yold_rsp_valid),
-      .rsp_ready_i(yold_rsp_ready),
-      .rsp_o      (yold_rsp)
-  );
 
   spmv_tb_array #(
       .Cfg(Cfg)
@@ -639,7 +668,7 @@ module spmv_tb_harness #(
       if (waited > 1000) begin
         $fatal(1, "%s: not idle 1000 cycles into the kill", name);
       end
-    end while (!(meta_idle && path_idle));
+    end while (!(meta_idle && path_idle && rd_idle));
     @(negedge clk_i);
     kill = 1'b0;
   endtask
