@@ -6,8 +6,8 @@ with windows of one block row. The metadata fetcher issues A's block rows and ch
 as it does for SPMV. irz_spmm_src turns every block row into one or more passes over the columns of C.
 For each pass it loads the row's A blocks into the A window buffer, sends one k-group per A block to
 irz_gemm_feed and asks irz_spmm_gather for the dense B blocks of that k-group. The block units add the
-products into the accumulator, whose SPMM drain hands every column block of the pass to irz_spmm_out,
-and irz_spmm_out scales the elements by alpha and beta and writes C.
+products into the accumulator, whose SPMM drain hands every column block of the pass to the scaling
+stage of the SpMV path, which scales the elements by alpha and beta and writes C.
 
 Units and links
 ---------------
@@ -25,7 +25,7 @@ Units and links
      - dense B blocks (RdBcache0 to RdBcache3)
    * - irz_gemm_feed, irz_block_array, irz_accum
      - as for SPGEMM, with the accumulator drain in its SPMM mode
-   * - irz_spmm_out
+   * - irz_spmm_out, in irz_scale of irz_spmv_path
      - alpha and beta scaling, old C reads (RdYOld), C writes (WrSpmvY)
 
 .. list-table::
@@ -64,7 +64,7 @@ Units and links
      - irz_gemm_bblk_t
      - dense B block
    * - cblk
-     - irz_accum, irz_spmm_out
+     - irz_accum, irz_spmv_path
      - irz_gemm_cblk_t
      - C block or row end
 
@@ -563,23 +563,28 @@ response was taken.
 Output unit
 -----------
 
-The output unit (``irz_spmm_out``) takes the C blocks that the accumulator drains in SPMM mode, finishes
-every element inside C with alpha and beta, and writes dense C through the WrSpmvY channel. When beta
-is not zero it reads old C through the RdYOld channel before the elements are written. Both channels
-are shared with the SpMV path, which is idle during SPMM.
+The C blocks that the accumulator drains in SPMM mode go to the scaling stage (``irz_scale``) of the
+SpMV path, which finishes every element inside C with alpha and beta and writes dense C through the
+WrSpmvY channel. When beta is not zero it reads old C through the RdYOld channel before the elements
+are written. SPMV uses the same stage, its lanes and both channels for y, and the stage gives the
+channels to the side of the running command.
 
-The unit is built from four modules:
+Four modules take part:
 
-* ``irz_spmm_out`` holds the command mode, the row address setup, the issue stage and the token
-  pipeline that follows the lanes.
-* ``irz_spmm_out_lanes`` finishes the four elements of one element row. Four instances work side by
-  side, and only the first holds FP64 lanes.
+* ``irz_spmm_out`` holds the row address setup and the issue stage, and places the results that leave
+  the lanes.
 * ``irz_spmm_out_old`` walks old C, issues the reads and holds the returned beats per element row.
 * ``irz_spmm_out_pack`` keeps one open beat per element row, queues the finished beats and sends one
   beat per cycle.
+* ``irz_scale`` holds the command mode, the register in front of the lanes, the four lane groups
+  (``irz_scale_lanes``, of which only the first has FP64 lanes) and the tag pipeline that carries each
+  piece's position past the lanes.
 
 Ports
 ~~~~~
+
+The ports of ``irz_scale`` are listed as SPMM uses them. The SpMV rows enter on ``row_valid_i``,
+``row_ready_o`` and ``row_i``, which stay idle during SPMM.
 
 .. list-table::
    :header-rows: 1
@@ -596,10 +601,10 @@ Ports
        (words 22-23)
    * - ``kill_i``
      - in
-     - level, held until ``idle_o`` is high
-   * - ``idle_o``
+     - level, held until ``busy_o`` is low
+   * - ``busy_o``
      - out
-     - low from the cycle after the start of an SPMM command until its last beat has left
+     - high from the cycle after the start of an SPMM command until its last beat has left
    * - ``flag_invalid_o``, ``flag_overflow_o``
      - out
      - sticky flags of the elements written, cleared at start
@@ -649,12 +654,12 @@ is ever formed by a multiplication.
 Arithmetic
 ~~~~~~~~~~
 
-Each lane group is a copy of the SpMV scaling lanes for four elements. With beta zero an element is
+The four lane groups of the stage take the four element rows of a record. With beta zero an element is
 finished as fma(alpha, s, -0), otherwise beta y_old is formed first with fma(beta, y_old, -0) and then
 fma(alpha, s, beta y_old) is formed. The sum waits for the beta product in a delay line, so the latency
 is the same with and without beta. INT8 computes alpha s + beta y_old from 16-bit partial products in
 32-bit wrap. The beta flags are delayed to leave with the alpha result of the same element, and the
-flags of a cycle are taken only when a token leaves the lanes, so a stale operation of a killed command
+flags of a cycle are taken only when a tag leaves the lanes, so a stale operation of a killed command
 cannot set the flags of the next one.
 
 .. list-table::
@@ -734,11 +739,11 @@ kill that follows stops the unit.
 Kill and idle
 ~~~~~~~~~~~~~
 
-``cmd_start_i`` and ``kill_i`` clear the walkers, the buffers, the order FIFO, the token pipeline, the
+``cmd_start_i`` and ``kill_i`` clear the walkers, the buffers, the order FIFO, the tag pipeline, the
 open beats, the queues and the output registers in one cycle. The FMA lanes keep their own valid
-pipelines, and operations still in them are dropped at their output. ``idle_o`` is low from the cycle
-after the start of an SPMM command and rises once the row end of block row mb - 1 has been taken and
-no token, queued beat, output beat, request or reserved beat is left. During kill it rises one cycle
+pipelines, and operations still in them are dropped at their output. ``busy_o`` is high from the cycle
+after the start of an SPMM command and falls once the row end of block row mb - 1 has been taken and
+no tag, queued beat, output beat, request or reserved beat is left. During kill it falls one cycle
 after ``kill_i``. During reset every valid and ready output is low.
 
 Assertions
@@ -762,13 +767,19 @@ Assertions
        than was reserved, and no record is taken without its old data
      - ``irz_spmm_out_old``
    * - the beta and alpha passes of an element leave together
-     - ``irz_spmm_out_lanes``
+     - ``irz_scale_lanes``
+   * - the side of the other command drives no request, write or lane input, and no lane starts
+       without a valid input
+     - ``irz_scale``
 
 Timing
 ~~~~~~
 
-``make synth TOP=irz_spmm_out`` synthesizes the unit alone with the stock flow on ASAP7 and times the
-netlist at the slow corner with a 2,780 ps clock, without placement.
+``make synth TOP=irz_scale`` synthesizes the scaling stage, with its SpMV side, alone with the stock
+flow on ASAP7 and times the netlist at the slow corner with a 2,780 ps clock, without placement. The
+shared stage has not been synthesized yet. The table gives the last run of the SPMM output unit
+before its lanes moved into the stage, when ``irz_spmm_out`` held the same 40 lanes, the old C
+walkers and the output queues.
 
 .. list-table::
    :header-rows: 1
@@ -782,14 +793,15 @@ netlist at the slow corner with a 2,780 ps clock, without placement.
    * - worst setup slack
      - 433 ps
 
-The 40 FMA lanes hold about two thirds of the cells (12,058 per binary32 lane and about 41,000 per
-binary64 lane), and the four output queues about 73,000. The worst path runs from ``cblk_i`` through the
+The 40 FMA lanes held about two thirds of the cells (12,058 per binary32 lane and about 41,000 per
+binary64 lane), and the four output queues about 73,000. The worst path ran from ``cblk_i`` through the
 issue decision to the fill counter of an old C buffer.
 
 Verification
 ~~~~~~~~~~~~
 
-The testbench in ``dv/unit/spmm_out`` (top ``spmm_out_tb``) drives the unit alone. Its cases are
+The testbench in ``dv/unit/spmm_out`` (top ``spmm_out_tb``) drives the scaling stage alone, with its
+SpMV row input idle. Its cases are
 generated by ``dv/unit/spmm_out/gen_vectors.py`` into ``dv/tests/cases/spmm_out``. Each case holds the
 command, the old C image around every row of C with one guard beat on each side, the drained blocks
 with random padding elements, and the expected image and flags, finished with the reference model's

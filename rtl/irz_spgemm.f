@@ -8,7 +8,6 @@
 -f rtl/spgemm/irz_accum.f
 -f rtl/spgemm/irz_out_asm.f
 -f rtl/spmm/irz_spmm.f
--f rtl/spmm/irz_spmm_out.f
 -f rtl/convert/irz_convert.f
 -f rtl/vec/irz_vec_unit.f
 rtl/spmv/irz_spmv_dispatch.sv
@@ -20,7 +19,6 @@ rtl/spmv/irz_spmv_unit_issue.sv
 rtl/spmv/irz_spmv_unit_sum.sv
 rtl/spmv/irz_spmv_unit.sv
 rtl/spmv/irz_spmv_gather.sv
-rtl/spmv/irz_spmv_scale.sv
-rtl/spmv/irz_spmv_ywrite.sv
+-f rtl/spmv/irz_scale.f
 rtl/spmv/irz_spmv_path.sv
 rtl/top/irz_spgemm_top.sv

@@ -1,58 +1,58 @@
 module irz_spmm_out #(
-    // the unit has no configured sizes
-    /* verilator lint_off UNUSEDPARAM */
-    parameter irz_pkg::irz_cfg_t Cfg = irz_pkg::IrzDefaultCfg
-    /* verilator lint_on UNUSEDPARAM */
+    parameter  int unsigned TagW   = 37,
+    localparam int unsigned Rows   = 4,
+    localparam int unsigned PieceW = 256
 ) (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
-    input  logic                    cmd_start_i,
-    // only the opcode, type, dimensions, C, ldc, alpha and beta are used here
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  logic                                      cmd_start_i,
+    // only the opcode, type, dimensions, C and ldc are used here
     // verilator lint_off UNUSEDSIGNAL
-    input  irz_pkg::irz_cmd_t       cmd_i,
+    input  irz_pkg::irz_cmd_t                         cmd_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                    kill_i,
-    output logic                    idle_o,
-    output logic                    flag_invalid_o,
-    output logic                    flag_overflow_o,
+    input  logic                                      kill_i,
+    input  logic                                      fp64_i,
+    input  logic                                      beta_zero_i,
+    output logic                                      idle_o,
     // drained C blocks from irz_accum (SPMM drain mode)
-    input  logic                    cblk_valid_i,
-    output logic                    cblk_ready_o,
-    input  irz_pkg::irz_gemm_cblk_t cblk_i,
-    // RdYOld, shared with the spmv path
-    output logic                    rd_req_valid_o,
-    input  logic                    rd_req_ready_i,
-    output irz_pkg::irz_rd_req_t    rd_req_o,
-    input  logic                    rd_rsp_valid_i,
-    output logic                    rd_rsp_ready_o,
-    input  irz_pkg::irz_rd_rsp_t    rd_rsp_i,
-    // WrSpmvY, shared with the spmv path
-    output logic                    wr_valid_o,
-    input  logic                    wr_ready_i,
-    output irz_pkg::irz_wr_beat_t   wr_o
+    input  logic                                      cblk_valid_i,
+    output logic                                      cblk_ready_o,
+    input  irz_pkg::irz_gemm_cblk_t                   cblk_i,
+    // RdYOld
+    output logic                                      rd_req_valid_o,
+    input  logic                                      rd_req_ready_i,
+    output irz_pkg::irz_rd_req_t                      rd_req_o,
+    input  logic                                      rd_rsp_valid_i,
+    output logic                                      rd_rsp_ready_o,
+    input  irz_pkg::irz_rd_rsp_t                      rd_rsp_i,
+    // shared scaling lanes, one group per element row
+    output logic                                      lane_valid_o,
+    output logic                    [  Rows-1:0][3:0] lane_go_o,
+    output logic                    [PieceW-1:0]      lane_sum_o    [Rows],
+    output logic                    [PieceW-1:0]      lane_old_o    [Rows],
+    output logic                    [  TagW-1:0]      lane_tag_o,
+    input  logic                                      lanes_busy_i,
+    input  logic                                      res_valid_i,
+    input  logic                    [  TagW-1:0]      res_tag_i,
+    input  logic                    [PieceW-1:0]      res_i         [Rows],
+    // WrSpmvY
+    output logic                                      wr_valid_o,
+    input  logic                                      wr_ready_i,
+    output irz_pkg::irz_wr_beat_t                     wr_o
 );
 
   import irz_pkg::*;
 
-  localparam int unsigned Rows = 4;
-  localparam int unsigned PieceW = 256;
   localparam int unsigned RowDepth = 6;
   localparam int unsigned CreditW = $clog2(RowDepth + 1);
   localparam int unsigned BytesW = 36;
   localparam int unsigned RowCountW = 31;
-  localparam int unsigned Lat32 = 1 + Fp32AddStages + Fp32MulStages + Fp32AddStages;
-  localparam int unsigned Lat64 = 1 + Fp64AddStages + Fp64MulStages + Fp64AddStages;
   localparam int unsigned SetupCycles = 3;
   localparam int unsigned SetupW = $clog2(SetupCycles + 1);
 
   // command mode, held from start
   logic clear;
   logic active_q;
-  logic fp64_q;
-  logic int8_q;
-  logic beta_zero_q;
-  logic [63:0] alpha_q;
-  logic [63:0] beta_q;
   logic [BlkDimW-1:0] last_row_q;
   logic [BlkDimW-1:0] last_col_q;
   logic [3:0] row_tail_q;
@@ -63,10 +63,7 @@ module irz_spmm_out #(
   logic done_rows_q;
   logic finished;
 
-  logic [63:0] cmd_beta;
-
   assign clear = cmd_start_i | kill_i;
-  assign cmd_beta = desc_beta(cmd_i.desc);
 
   function automatic logic [3:0] tail_mask(logic [1:0] rest);
     return (rest == 2'd0) ? 4'hF : 4'((5'd1 << rest) - 5'd1);
@@ -75,23 +72,13 @@ module irz_spmm_out #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= 1'b0;
-      setup_q <= '0;
-      fp64_q <= 1'b0;
-      int8_q <= 1'b0;
-      beta_zero_q <= 1'b0;
+      setup_q  <= '0;
     end else if (kill_i) begin
       active_q <= 1'b0;
       setup_q  <= '0;
     end else if (cmd_start_i) begin
       active_q <= (irz_opcode_e'(cmd_i.desc.opcode) == OpSpmm);
       setup_q  <= SetupW'(SetupCycles);
-      fp64_q   <= (irz_dtype_e'(cmd_i.desc.dtype) == TypeFp64);
-      int8_q   <= (irz_dtype_e'(cmd_i.desc.dtype) == TypeInt8);
-      case (irz_dtype_e'(cmd_i.desc.dtype))
-        TypeFp64: beta_zero_q <= (cmd_beta[62:0] == '0);
-        TypeInt8: beta_zero_q <= (cmd_beta[31:0] == '0);
-        default:  beta_zero_q <= (cmd_beta[30:0] == '0);
-      endcase
     end else begin
       if (setup_q != '0) begin
         setup_q <= setup_q - 1'b1;
@@ -104,12 +91,10 @@ module irz_spmm_out #(
 
   always_ff @(posedge clk_i) begin
     if (cmd_start_i) begin
-      alpha_q <= desc_alpha(cmd_i.desc);
-      beta_q <= cmd_beta;
-      last_row_q <= cmd_i.mb - 1'b1;
-      last_col_q <= cmd_i.nb - 1'b1;
-      row_tail_q <= tail_mask(cmd_i.desc.m[1:0]);
-      col_tail_q <= tail_mask(cmd_i.desc.n[1:0]);
+      last_row_q  <= cmd_i.mb - 1'b1;
+      last_col_q  <= cmd_i.nb - 1'b1;
+      row_tail_q  <= tail_mask(cmd_i.desc.m[1:0]);
+      col_tail_q  <= tail_mask(cmd_i.desc.n[1:0]);
       tail_cols_q <= (cmd_i.desc.n[1:0] == 2'd0) ? 3'd4 : {1'b0, cmd_i.desc.n[1:0]};
     end
   end
@@ -170,10 +155,10 @@ module irz_spmm_out #(
   assign cblk_sum = cblk_i.sum;
   assign rows_in = (cblk_i.row == last_row_q) ? row_tail_q : 4'hF;
   assign cols_in = (cblk_i.col == last_col_q) ? col_tail_q : 4'hF;
-  assign piece_bytes = (cblk_i.col == last_col_q) ? (7'(tail_cols_q) << (fp64_q ? 3 : 2)) :
-      (fp64_q ? 7'd32 : 7'd16);
-  assign part = is_row_end ? '0 : (fp64_q ? (rows_in & (Rows'(1) << slice_q)) : rows_in);
-  assign last_slice = is_row_end | ~fp64_q | (slice_q == 2'd3);
+  assign piece_bytes = (cblk_i.col == last_col_q) ? (7'(tail_cols_q) << (fp64_i ? 3 : 2)) :
+      (fp64_i ? 7'd32 : 7'd16);
+  assign part = is_row_end ? '0 : (fp64_i ? (rows_in & (Rows'(1) << slice_q)) : rows_in);
+  assign last_slice = is_row_end | ~fp64_i | (slice_q == 2'd3);
 
   for (genvar r = 0; r < Rows; r++) begin : g_issue_row
     assign piece_end[r] = 7'(offset_q[r]) + piece_bytes;
@@ -181,7 +166,7 @@ module irz_spmm_out #(
     assign credit_ok[r] = ~push[r] | (credit_q[r] < CreditW'(RowDepth));
   end
 
-  assign fire = running & cblk_valid_i & (&credit_ok) & (beta_zero_q | (&old_ready));
+  assign fire = running & cblk_valid_i & (&credit_ok) & (beta_zero_i | (&old_ready));
   assign cblk_ready_o = fire & last_slice;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -220,7 +205,7 @@ module irz_spmm_out #(
         end else begin
           for (int r = 0; r < Rows; r++) begin
             if (part[r]) begin
-              offset_q[r] <= offset_q[r] + (fp64_q ? 6'd32 : 6'd16);
+              offset_q[r] <= offset_q[r] + (fp64_i ? 6'd32 : 6'd16);
               open_used_q[r] <= (piece_end[r][5:0] != '0);
             end
           end
@@ -247,7 +232,7 @@ module irz_spmm_out #(
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .clear_i       (clear),
-      .start_i       (setup_done & ~beta_zero_q),
+      .start_i       (setup_done & ~beta_zero_i),
       .base_i        (base_q),
       .step_i        (step_q),
       .bytes_i       (row_bytes_q),
@@ -259,16 +244,16 @@ module irz_spmm_out #(
       .rd_rsp_valid_i(rd_rsp_valid_i),
       .rd_rsp_ready_o(rd_rsp_ready_o),
       .rd_rsp_i      (rd_rsp_i),
-      .need_i        (beta_zero_q ? '0 : part),
+      .need_i        (beta_zero_i ? '0 : part),
       .offset_i      (old_offset),
       .end_i         (old_end),
       .ready_o       (old_ready),
-      .take_i        (fire & ~beta_zero_q),
+      .take_i        (fire & ~beta_zero_i),
       .row_end_i     (is_row_end),
       .piece_o       (old_piece)
   );
 
-  // lane inputs
+  // lane inputs, and a tag that follows them
   typedef struct packed {
     logic                 row_end;
     logic [Rows-1:0]      part;
@@ -278,6 +263,10 @@ module irz_spmm_out #(
   } token_t;
 
   token_t token;
+
+  if (TagW < $bits(token_t)) begin : gen_tag_check
+    $error("irz_spmm_out: the lane tag cannot hold the piece token");
+  end
 
   always_comb begin
     token.row_end = is_row_end;
@@ -289,101 +278,31 @@ module irz_spmm_out #(
     end
   end
 
-  logic p0_valid_q;
-  logic [Rows-1:0][3:0] p0_go_q;
-  logic [PieceW-1:0] p0_sum_q[Rows];
-  logic [PieceW-1:0] p0_old_q[Rows];
+  assign lane_valid_o = fire;
+  assign lane_tag_o   = TagW'(token);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      p0_valid_q <= 1'b0;
-      p0_go_q <= '0;
-    end else if (clear) begin
-      p0_valid_q <= 1'b0;
-      p0_go_q <= '0;
-    end else begin
-      p0_valid_q <= fire;
-      for (int r = 0; r < Rows; r++) begin
-        if (fp64_q) begin
-          p0_go_q[r] <= (fire && r == 0 && part != '0) ? cols_in : '0;
-        end else begin
-          p0_go_q[r] <= (fire && part[r]) ? cols_in : '0;
-        end
+  always_comb begin
+    for (int r = 0; r < Rows; r++) begin
+      if (fp64_i) begin
+        lane_go_o[r]  = (fire && r == 0 && part != '0) ? cols_in : '0;
+        lane_sum_o[r] = cblk_sum[PieceW*slice_q+:PieceW];
+        lane_old_o[r] = old_piece[slice_q];
+      end else begin
+        lane_go_o[r]  = (fire && part[r]) ? cols_in : '0;
+        lane_sum_o[r] = PieceW'(cblk_sum[(PieceW/2)*r+:PieceW/2]);
+        lane_old_o[r] = old_piece[r];
       end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (fire) begin
-      for (int r = 0; r < Rows; r++) begin
-        if (fp64_q) begin
-          if (r == 0) begin
-            p0_sum_q[r] <= cblk_sum[PieceW*slice_q+:PieceW];
-            p0_old_q[r] <= old_piece[slice_q];
-          end
-        end else begin
-          p0_sum_q[r] <= PieceW'(cblk_sum[(PieceW/2)*r+:PieceW/2]);
-          p0_old_q[r] <= old_piece[r];
-        end
-      end
-    end
-  end
-
-  // scaling lanes, group 0 also carries the fp64 slices
-  logic [PieceW-1:0] lane_result[Rows];
-  logic [Rows-1:0] lane_invalid;
-  logic [Rows-1:0] lane_overflow;
-
-  for (genvar r = 0; r < Rows; r++) begin : g_lanes
-    irz_spmm_out_lanes #(
-        .HasFp64(r == 0)
-    ) u_lanes (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .clear_i    (clear),
-        .fp64_i     (fp64_q),
-        .int8_i     (int8_q),
-        .beta_zero_i(beta_zero_q),
-        .alpha_i    (alpha_q),
-        .beta_i     (beta_q),
-        .go_i       (p0_go_q[r]),
-        .sum_i      (p0_sum_q[r]),
-        .old_i      (p0_old_q[r]),
-        .result_o   (lane_result[r]),
-        .invalid_o  (lane_invalid[r]),
-        .overflow_o (lane_overflow[r])
-    );
-  end
-
-  // tokens follow the lanes
-  logic [Lat64-1:0] tok_valid_q;
-  token_t tok_q[Lat64];
-  logic out_valid;
+  // scaled pieces, group 0 also carries the fp64 slices
   token_t out_token;
   logic [PieceW-1:0] out_piece[Rows];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tok_valid_q <= '0;
-    end else if (clear) begin
-      tok_valid_q <= '0;
-    end else begin
-      tok_valid_q <= {tok_valid_q[Lat64-2:0], fire};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    tok_q[0] <= token;
-    for (int s = 1; s < Lat64; s++) begin
-      tok_q[s] <= tok_q[s-1];
-    end
-  end
-
-  assign out_valid = fp64_q ? tok_valid_q[Lat64-1] : tok_valid_q[Lat32-1];
-  assign out_token = fp64_q ? tok_q[Lat64-1] : tok_q[Lat32-1];
+  assign out_token = token_t'(res_tag_i[$bits(token_t)-1:0]);
 
   for (genvar r = 0; r < Rows; r++) begin : g_out_piece
-    assign out_piece[r] = fp64_q ? lane_result[0] : lane_result[r];
+    assign out_piece[r] = fp64_i ? res_i[0] : res_i[r];
   end
 
   logic [5:0] out_offset[Rows];
@@ -399,11 +318,11 @@ module irz_spmm_out #(
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clear_i     (clear),
-      .fp64_i      (fp64_q),
+      .fp64_i      (fp64_i),
       .start_i     (setup_done),
       .base_i      (base_q),
       .step_i      (step_q),
-      .in_valid_i  (out_valid),
+      .in_valid_i  (res_valid_i),
       .in_row_end_i(out_token.row_end),
       .in_part_i   (out_token.part),
       .in_offset_i (out_offset),
@@ -417,21 +336,7 @@ module irz_spmm_out #(
       .wr_o        (wr_o)
   );
 
-  // sticky flags of the elements written
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      flag_invalid_o  <= 1'b0;
-      flag_overflow_o <= 1'b0;
-    end else if (cmd_start_i) begin
-      flag_invalid_o  <= 1'b0;
-      flag_overflow_o <= 1'b0;
-    end else if (out_valid && !kill_i) begin
-      flag_invalid_o  <= flag_invalid_o | (|lane_invalid);
-      flag_overflow_o <= flag_overflow_o | (|lane_overflow);
-    end
-  end
-
-  assign finished = done_rows_q & ~p0_valid_q & (tok_valid_q == '0) & ~pack_busy & ~old_busy;
+  assign finished = done_rows_q & ~lanes_busy_i & ~pack_busy & ~old_busy;
   assign idle_o   = ~active_q;
 
 `ifndef SYNTHESIS
@@ -469,7 +374,7 @@ module irz_spmm_out #(
   end
   no_idle_with_work_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni || kill_i)
-      idle_o |-> !wr_valid_o && !rd_req_valid_o && tok_valid_q == '0);
+      idle_o |-> !wr_valid_o && !rd_req_valid_o && !lane_valid_o);
 `endif
 
 endmodule

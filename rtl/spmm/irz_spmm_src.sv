@@ -56,8 +56,7 @@ module irz_spmm_src #(
 
   always_ff @(posedge clk_i) begin
     if (spmm_start) begin
-      panel_q <= (cmd_i.desc.dtype == TypeFp64) ? BlkDimW'(AccHalfBlocks8) :
-          BlkDimW'(AccHalfBlocks4);
+      panel_q <= BlkDimW'(acc_half_blocks(Cfg, cmd_i.desc.dtype == TypeFp64));
       nb_q <= cmd_i.nb;
       kb_last_q <= cmd_i.kb - 1'b1;
       row_last_q <= cmd_i.mb - 1'b1;

@@ -86,11 +86,19 @@ module irz_spmv_gather #(
   logic        [           NumPorts-1:0]               blocked;
   logic        [           NumPorts-1:0]               alloc_want;
 
+  // grants of the previous cycle, written to the directory in this one
+  logic        [           NumPorts-1:0]               grant_q;
+  logic        [           NumPorts-1:0]               alloc_q;
+  logic        [              SlotW-1:0]               slot_q         [NumPorts];
+  logic        [              SlotW-1:0]               alloc_slot_q;
+  logic        [               TagW-1:0]               alloc_tag_q;
+  logic        [               SetW-1:0]               alloc_set_q;
+  logic        [               WayW-1:0]               alloc_way_q;
+
   // lookup results
   logic        [           NumPorts-1:0]               grant;
   logic        [           NumPorts-1:0]               alloc;
   logic        [              SlotW-1:0]               slot           [NumPorts];
-  logic        [               TagW-1:0]               alloc_tag;
   logic                                                fill_push;
   fill_t                                               fill_push_data;
   logic                                                fill_in_ready;
@@ -124,9 +132,13 @@ module irz_spmv_gather #(
 
   // tag compare and victim of each port, independent of the priority
   for (genvar p = 0; p < NumPorts; p++) begin : gen_look
-    set_t            set_row;
-    logic [Ways-1:0] hit;
-    logic [Ways-1:0] cand;
+    set_t                      set_row;
+    logic [Ways-1:0]           hit;
+    logic [Ways-1:0]           cand;
+    logic [Ways-1:0]           alloc_way;
+    logic [Ways-1:0]           touched;
+    logic [Ways-1:0][Ways-1:0] older;
+    logic                      alloc_tag_hit;
 
     assign look_set[p] = look_line_i[p][SetW-1:0];
     assign look_tag[p] = look_line_i[p][31:SetW];
@@ -142,12 +154,44 @@ module irz_spmv_gather #(
       end
     end
 
+    // The grants of the previous cycle are not yet in the directory flops, so their tag and
+    // recency are laid over the set as it is read.
+    always_comb begin
+      alloc_way = '0;
+      touched   = '0;
+      if ((alloc_q != '0) && (alloc_set_q == look_set[p])) begin
+        alloc_way[alloc_way_q] = 1'b1;
+      end
+      for (int q = 0; q < NumPorts; q++) begin
+        if (grant_q[q] && (slot_q[q][SlotW-1:WayW] == look_set[p])) begin
+          touched[slot_q[q][WayW-1:0]] = 1'b1;
+        end
+      end
+    end
+
+    assign alloc_tag_hit = (alloc_tag_q == look_tag[p]);
+
     always_comb begin
       hit_way[p] = '0;
       for (int w = 0; w < Ways; w++) begin
-        hit[w] = set_row.valid[w] && (set_row.tags[w] == look_tag[p]);
+        hit[w] = set_row.valid[w] &&
+            (alloc_way[w] ? alloc_tag_hit : (set_row.tags[w] == look_tag[p]));
         if (hit[w]) begin
           hit_way[p] = WayW'(w);
+        end
+      end
+    end
+
+    always_comb begin
+      for (int w = 0; w < Ways; w++) begin
+        for (int v = 0; v < Ways; v++) begin
+          if (touched[w]) begin
+            older[w][v] = 1'b0;
+          end else if (touched[v]) begin
+            older[w][v] = 1'b1;
+          end else begin
+            older[w][v] = set_row.older[w][v];
+          end
         end
       end
     end
@@ -162,7 +206,7 @@ module irz_spmv_gather #(
         logic oldest;
         oldest = cand[w];
         for (int v = 0; v < Ways; v++) begin
-          if ((v != w) && cand[v] && !set_row.older[w][v]) begin
+          if ((v != w) && cand[v] && !older[w][v]) begin
             oldest = 1'b0;
           end
         end
@@ -200,7 +244,6 @@ module irz_spmv_gather #(
   always_comb begin
     fill_push = 1'b0;
     fill_push_data = '0;
-    alloc_tag = '0;
     for (int p = 0; p < NumPorts; p++) begin
       alloc[p] = alloc_want[p];
       for (int q = 0; q < NumPorts; q++) begin
@@ -219,7 +262,6 @@ module irz_spmv_gather #(
             slot: {look_set[p], victim[p]},
             line: look_line_i[p]
         };
-        alloc_tag = alloc_tag | look_tag[p];
       end
     end
   end
@@ -234,6 +276,28 @@ module irz_spmv_gather #(
       rot_q <= rot_q + 1'b1;
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_q <= '0;
+      alloc_q <= '0;
+    end else if (clear_i) begin
+      grant_q <= '0;
+      alloc_q <= '0;
+    end else begin
+      grant_q <= grant;
+      alloc_q <= alloc;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    slot_q <= slot;
+    alloc_tag_q <= fill_push_data.line[31:SetW];
+    alloc_slot_q <= fill_push_data.slot;
+  end
+
+  assign alloc_set_q = alloc_slot_q[SlotW-1:WayW];
+  assign alloc_way_q = alloc_slot_q[WayW-1:0];
 
   // Each line updates its own state from decoded grants, so no write cell spans the whole
   // directory.
@@ -252,17 +316,15 @@ module irz_spmv_gather #(
       down = '0;
       alloc_here = 1'b0;
       for (int p = 0; p < NumPorts; p++) begin
-        if (grant[p] && (slot[p] == SlotW'(l))) begin
+        if (grant_q[p] && (slot_q[p] == SlotW'(l))) begin
           up = up + 1'b1;
         end
         if (rd_grant[p] && (rd_slot_i[p] == SlotW'(l))) begin
           down = down + 1'b1;
         end
-        if (alloc[p] && (slot[p] == SlotW'(l))) begin
-          alloc_here = 1'b1;
-        end
       end
-      fill_here = fill_valid_o && (fill_slot_o == SlotW'(l));
+      alloc_here = (alloc_q != '0) && (alloc_slot_q == SlotW'(l));
+      fill_here  = fill_valid_o && (fill_slot_o == SlotW'(l));
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -277,7 +339,7 @@ module irz_spmv_gather #(
       end else begin
         if (alloc_here) begin
           valid_q  <= 1'b1;
-          filled_q <= 1'b0;
+          filled_q <= fill_here;
         end else if (fill_here) begin
           filled_q <= 1'b1;
         end
@@ -287,14 +349,15 @@ module irz_spmv_gather #(
 
     // a tag is only compared while its line is valid, so it needs no reset
     always_ff @(posedge clk_i) begin
-      if (alloc_here && !clear_i) begin
-        tag_q <= alloc_tag;
+      if (alloc_here) begin
+        tag_q <= alloc_tag_q;
       end
     end
 
-    assign valid[l]    = valid_q;
-    assign filled[l]   = filled_q;
-    assign unpinned[l] = (pins_q == '0);
+    // the line as the lookups of this cycle see it, with the grants of the previous one
+    assign valid[l]    = valid_q || alloc_here;
+    assign filled[l]   = filled_q && !alloc_here;
+    assign unpinned[l] = (pins_q == '0) && (up == '0);
     assign tag[l]      = tag_q;
   end
 
@@ -306,8 +369,8 @@ module irz_spmv_gather #(
     always_comb begin
       touched = '0;
       for (int p = 0; p < NumPorts; p++) begin
-        if (grant[p] && (look_set[p] == SetW'(s))) begin
-          touched[slot[p][WayW-1:0]] = 1'b1;
+        if (grant_q[p] && (slot_q[p][SlotW-1:WayW] == SetW'(s))) begin
+          touched[slot_q[p][WayW-1:0]] = 1'b1;
         end
       end
     end
@@ -319,7 +382,7 @@ module irz_spmv_gather #(
             older_q[w][v] <= (w < v);
           end
         end
-      end else if (!clear_i) begin
+      end else begin
         for (int w = 0; w < Ways; w++) begin
           for (int v = 0; v < Ways; v++) begin
             if (v == w) begin

@@ -11,6 +11,5 @@ rtl/spmv/irz_spmv_unit_issue.sv
 rtl/spmv/irz_spmv_unit_sum.sv
 rtl/spmv/irz_spmv_unit.sv
 rtl/spmv/irz_spmv_gather.sv
-rtl/spmv/irz_spmv_scale.sv
-rtl/spmv/irz_spmv_ywrite.sv
+-f rtl/spmv/irz_scale.f
 rtl/spmv/irz_spmv_path.sv

@@ -33,6 +33,10 @@ module irz_spmv_path #(
     input  logic                        [                 1:0] x_rd_rsp_valid_i,
     output logic                        [                 1:0] x_rd_rsp_ready_o,
     input  irz_pkg::irz_rd_rsp_t                               x_rd_rsp_i         [           2],
+    // drained C blocks of SPMM
+    input  logic                                               cblk_valid_i,
+    output logic                                               cblk_ready_o,
+    input  irz_pkg::irz_gemm_cblk_t                            cblk_i,
     // RdYOld
     output logic                                               yold_rd_req_valid_o,
     input  logic                                               yold_rd_req_ready_i,
@@ -121,10 +125,6 @@ module irz_spmv_path #(
   irz_spmv_rowvec_t                            scale_in;
   logic                                        scale_in_ready;
   logic                                        scale_busy;
-  logic                                        scaled_valid;
-  logic                                        scaled_ready;
-  irz_spmv_rowvec_t                            scaled;
-  logic                                        ywrite_busy;
 
   assign clear = cmd_start_i || kill_i;
 
@@ -293,46 +293,34 @@ module irz_spmv_path #(
   assign done_ready = done_grant[NumUnits-1:0] & {NumUnits{scale_in_ready}};
   assign empty_ready = done_grant[NumUnits] && scale_in_ready;
 
-  irz_spmv_scale u_scale (
+  // scaling and dense output writes of SPMV and SPMM
+  irz_scale u_scale (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .start_i        (cmd_start_i),
-      .kill_i         (kill_i),
+      .cmd_start_i    (cmd_start_i),
       .cmd_i          (cmd_i),
+      .kill_i         (kill_i),
       .busy_o         (scale_busy),
       .flag_invalid_o (flag_invalid_o),
       .flag_overflow_o(flag_overflow_o),
-      .in_valid_i     (|done_req),
-      .in_ready_o     (scale_in_ready),
-      .in_i           (scale_in),
+      .row_valid_i    (|done_req),
+      .row_ready_o    (scale_in_ready),
+      .row_i          (scale_in),
+      .cblk_valid_i   (cblk_valid_i),
+      .cblk_ready_o   (cblk_ready_o),
+      .cblk_i         (cblk_i),
       .rd_req_valid_o (yold_rd_req_valid_o),
       .rd_req_ready_i (yold_rd_req_ready_i),
       .rd_req_o       (yold_rd_req_o),
       .rd_rsp_valid_i (yold_rd_rsp_valid_i),
       .rd_rsp_ready_o (yold_rd_rsp_ready_o),
       .rd_rsp_i       (yold_rd_rsp_i),
-      .out_valid_o    (scaled_valid),
-      .out_ready_i    (scaled_ready),
-      .out_o          (scaled)
+      .wr_valid_o     (y_wr_valid_o),
+      .wr_ready_i     (y_wr_ready_i),
+      .wr_o           (y_wr_o)
   );
 
-  // y writes
-  irz_spmv_ywrite u_ywrite (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .start_i   (cmd_start_i),
-      .kill_i    (kill_i),
-      .cmd_i     (cmd_i),
-      .busy_o    (ywrite_busy),
-      .in_valid_i(scaled_valid),
-      .in_ready_o(scaled_ready),
-      .in_i      (scaled),
-      .wr_valid_o(y_wr_valid_o),
-      .wr_ready_i(y_wr_ready_i),
-      .wr_o      (y_wr_o)
-  );
-
-  assign idle_o = !(|unit_busy) && !gather_busy && !dispatch_busy && !scale_busy && !ywrite_busy;
+  assign idle_o = !(|unit_busy) && !gather_busy && !dispatch_busy && !scale_busy;
 
 `ifndef SYNTHESIS
   property p_idx_req_hold;
@@ -348,10 +336,10 @@ module irz_spmv_path #(
   endproperty
   assert property (p_idx_to_unit);
 
-  property p_y_only_in_spmv;
+  property p_writes_only_when_busy;
     @(posedge clk_i) disable iff (!rst_ni) y_wr_valid_o |-> !idle_o;
   endproperty
-  assert property (p_y_only_in_spmv);
+  assert property (p_writes_only_when_busy);
 
   property p_rows_only_when_busy;
     @(posedge clk_i) disable iff (!rst_ni) spmv_valid_o != '0 |-> !idle_o;

@@ -71,9 +71,6 @@ module irz_spgemm_top #(
   logic [63:0] vec_result;
   logic spmm_src_idle;
   logic spmm_gather_idle;
-  logic spmm_out_idle;
-  logic spmm_flag_invalid;
-  logic spmm_flag_overflow;
 
   // command routing of shared links, stable while a command runs
   logic spmm_cmd;
@@ -184,23 +181,13 @@ module irz_spgemm_top #(
   irz_gemm_bblk_t spmm_bblk;
   logic spmm_cblk_ready;
 
-  // shared read and write channels: bcache fills and the spmm gather, old y and old c, y and c
+  // shared read channels of the bcache fills and the spmm gather
   logic [NumFill-1:0] fill_req_valid;
   irz_rd_req_t fill_req[NumFill];
   logic [NumFill-1:0] fill_rsp_ready;
   logic [NumFill-1:0] gather_req_valid;
   irz_rd_req_t gather_req[NumFill];
   logic [NumFill-1:0] gather_rsp_ready;
-  logic yold_req_valid;
-  irz_rd_req_t yold_req;
-  logic yold_rsp_ready;
-  logic cold_req_valid;
-  irz_rd_req_t cold_req;
-  logic cold_rsp_ready;
-  logic y_wr_valid;
-  irz_wr_beat_t y_wr;
-  logic c_wr_valid;
-  irz_wr_beat_t c_wr;
 
   // reset
   irz_rst_sync u_rst_sync (
@@ -242,11 +229,9 @@ module irz_spgemm_top #(
 
   assign units_idle = rd_idle && wr_idle && meta_idle && spmv_idle && array_idle && bcache_idle &&
                       feed_idle && accum_idle && out_idle && convert_idle && vec_idle &&
-                      spmm_src_idle && spmm_gather_idle && spmm_out_idle;
-  assign flag_invalid = spmv_flag_invalid || array_flag_invalid || vec_flag_invalid ||
-                        spmm_flag_invalid;
-  assign flag_overflow = spmv_flag_overflow || array_flag_overflow || vec_flag_overflow ||
-                         spmm_flag_overflow;
+                      spmm_src_idle && spmm_gather_idle;
+  assign flag_invalid = spmv_flag_invalid || array_flag_invalid || vec_flag_invalid;
+  assign flag_overflow = spmv_flag_overflow || array_flag_overflow || vec_flag_overflow;
 
   assign spmm_cmd = irz_opcode_e'(cmd.desc.opcode) == OpSpmm;
   assign convert_cmd = irz_opcode_e'(cmd.desc.opcode) == OpConvert;
@@ -502,11 +487,14 @@ module irz_spgemm_top #(
       .x_rd_rsp_valid_i   (rd_rsp_valid[RdGather1:RdGather0]),
       .x_rd_rsp_ready_o   (rd_rsp_ready[RdGather1:RdGather0]),
       .x_rd_rsp_i         (rd_rsp[RdGather0:RdGather1]),
-      .yold_rd_req_valid_o(yold_req_valid),
-      .yold_rd_req_ready_i(rd_req_ready[RdYOld] && !spmm_cmd),
-      .yold_rd_req_o      (yold_req),
-      .yold_rd_rsp_valid_i(rd_rsp_valid[RdYOld] && !spmm_cmd),
-      .yold_rd_rsp_ready_o(yold_rsp_ready),
+      .cblk_valid_i       (cblk_valid && spmm_cmd),
+      .cblk_ready_o       (spmm_cblk_ready),
+      .cblk_i             (cblk),
+      .yold_rd_req_valid_o(rd_req_valid[RdYOld]),
+      .yold_rd_req_ready_i(rd_req_ready[RdYOld]),
+      .yold_rd_req_o      (rd_req[RdYOld]),
+      .yold_rd_rsp_valid_i(rd_rsp_valid[RdYOld]),
+      .yold_rd_rsp_ready_o(rd_rsp_ready[RdYOld]),
       .yold_rd_rsp_i      (rd_rsp[RdYOld]),
       .spmv_valid_o       (prod_valid),
       .spmv_ready_i       (prod_ready),
@@ -514,9 +502,9 @@ module irz_spgemm_top #(
       .spmv_sum_o         (prod_sum),
       .spmv_res_valid_i   (res_valid),
       .spmv_res_i         (res),
-      .y_wr_valid_o       (y_wr_valid),
-      .y_wr_ready_i       (wr_ready[WrSpmvY] && !spmm_cmd),
-      .y_wr_o             (y_wr)
+      .y_wr_valid_o       (wr_valid[WrSpmvY]),
+      .y_wr_ready_i       (wr_ready[WrSpmvY]),
+      .y_wr_o             (wr_beat[WrSpmvY])
   );
 
   // block multiply array
@@ -559,8 +547,8 @@ module irz_spgemm_top #(
     end
   end
 
-  // spmm routing: the spmv row issue, the dispatcher inputs, the fill channels, the drain, old c
-  // and c writes belong to spmm while an spmm command runs
+  // spmm routing: the spmv row issue, the dispatcher inputs, the fill channels and the drain
+  // belong to spmm while an spmm command runs
   assign meta_spmv_row_ready = spmm_cmd ? spmm_row_ready : spmv_row_ready_path;
   assign meta_idx_req_valid = spmm_cmd ? spmm_idx_req_valid : spmv_idx_req_valid_path;
   assign spmv_idx_req = spmm_cmd ? spmm_idx_req : spmv_idx_req_path;
@@ -584,12 +572,6 @@ module irz_spgemm_top #(
     assign rd_rsp_ready[int'(RdBcache0)+fill] = spmm_cmd ? gather_rsp_ready[fill] :
                                                            fill_rsp_ready[fill];
   end
-
-  assign rd_req_valid[RdYOld] = spmm_cmd ? cold_req_valid : yold_req_valid;
-  assign rd_req[RdYOld] = spmm_cmd ? cold_req : yold_req;
-  assign rd_rsp_ready[RdYOld] = spmm_cmd ? cold_rsp_ready : yold_rsp_ready;
-  assign wr_valid[WrSpmvY] = spmm_cmd ? c_wr_valid : y_wr_valid;
-  assign wr_beat[WrSpmvY] = spmm_cmd ? c_wr : y_wr;
 
   // spmm window source
   irz_spmm_src #(
@@ -643,32 +625,6 @@ module irz_spgemm_top #(
       .bblk_valid_o  (spmm_bblk_valid),
       .bblk_ready_i  (bblk_ready && spmm_cmd),
       .bblk_o        (spmm_bblk)
-  );
-
-  // spmm scaling and dense c writes
-  irz_spmm_out #(
-      .Cfg(Cfg)
-  ) u_spmm_out (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_n),
-      .cmd_start_i    (cmd_start),
-      .cmd_i          (cmd),
-      .kill_i         (kill),
-      .idle_o         (spmm_out_idle),
-      .flag_invalid_o (spmm_flag_invalid),
-      .flag_overflow_o(spmm_flag_overflow),
-      .cblk_valid_i   (cblk_valid && spmm_cmd),
-      .cblk_ready_o   (spmm_cblk_ready),
-      .cblk_i         (cblk),
-      .rd_req_valid_o (cold_req_valid),
-      .rd_req_ready_i (rd_req_ready[RdYOld] && spmm_cmd),
-      .rd_req_o       (cold_req),
-      .rd_rsp_valid_i (rd_rsp_valid[RdYOld] && spmm_cmd),
-      .rd_rsp_ready_o (cold_rsp_ready),
-      .rd_rsp_i       (rd_rsp[RdYOld]),
-      .wr_valid_o     (c_wr_valid),
-      .wr_ready_i     (wr_ready[WrSpmvY] && spmm_cmd),
-      .wr_o           (c_wr)
   );
 
   // format converter
@@ -727,10 +683,10 @@ module irz_spgemm_top #(
 
   a_shared_links_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-      !(spmm_cmd ? (fill_req_valid != '0 || yold_req_valid || y_wr_valid || gemm_aload_valid ||
-                    gemm_feed_valid || bcache_bblk_valid || spmv_idx_req_valid_path)
-                 : (gather_req_valid != '0 || cold_req_valid || c_wr_valid || spmm_aload_valid ||
-                    spmm_feed_valid || spmm_bblk_valid || spmm_idx_req_valid)))
+      !(spmm_cmd ? (fill_req_valid != '0 || gemm_aload_valid || gemm_feed_valid ||
+                    bcache_bblk_valid || spmv_idx_req_valid_path)
+                 : (gather_req_valid != '0 || spmm_aload_valid || spmm_feed_valid ||
+                    spmm_bblk_valid || spmm_idx_req_valid)))
   else $error("a unit drove a shared link outside its own command");
 
   a_kill_not_at_start :

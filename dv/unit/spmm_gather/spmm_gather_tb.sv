@@ -238,7 +238,7 @@ module spmm_gather_tb;
   task automatic random_breqs(int unsigned count, bit subranges);
     longint unsigned kb = (geom.rows + 3) / 4;
     longint unsigned nb = (geom.cols + 3) / 4;
-    longint unsigned width = (geom.elem == 8) ? AccHalfBlocks8 : AccHalfBlocks4;
+    longint unsigned width = acc_half_blocks(Cfg, geom.elem == 8);
     for (int unsigned i = 0; i < count; i++) begin
       longint unsigned k = $urandom % kb;
       longint unsigned first;
@@ -321,7 +321,7 @@ module spmm_gather_tb;
     start_command(dtype, 64'h0000_0040_0000_0000, 4 * breqs + 3, cols, ldb);
     for (int unsigned i = 0; i < breqs; i++) begin
       longint unsigned nb = (cols + 3) / 4;
-      longint unsigned width = (dtype == TypeFp64) ? AccHalfBlocks8 : AccHalfBlocks4;
+      longint unsigned width = acc_half_blocks(Cfg, dtype == TypeFp64);
       for (longint unsigned first = 0; first < nb; first += width) begin
         push_breq(i, first, (nb - first < width) ? nb - first : width);
       end

@@ -1,2 +1,2 @@
--f rtl/spmm/irz_spmm_out.f
+-f rtl/spmv/irz_scale.f
 dv/unit/spmm_out/spmm_out_tb.sv

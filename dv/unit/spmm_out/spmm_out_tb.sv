@@ -51,17 +51,25 @@ module spmm_out_tb;
   logic wr_ready;
   irz_wr_beat_t wr;
 
-  irz_spmm_out #(
-      .Cfg(IrzDefaultCfg)
-  ) u_dut (
+  logic busy;
+  logic row_ready;
+  irz_spmv_rowvec_t no_row;
+
+  assign idle = !busy;
+  assign no_row = '0;
+
+  irz_scale u_dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .cmd_start_i    (cmd_start),
       .cmd_i          (cmd),
       .kill_i         (kill),
-      .idle_o         (idle),
+      .busy_o         (busy),
       .flag_invalid_o (flag_invalid),
       .flag_overflow_o(flag_overflow),
+      .row_valid_i    (1'b0),
+      .row_ready_o    (row_ready),
+      .row_i          (no_row),
       .cblk_valid_i   (cblk_valid),
       .cblk_ready_o   (cblk_ready),
       .cblk_i         (cblk),

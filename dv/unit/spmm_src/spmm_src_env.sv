@@ -316,7 +316,7 @@ module spmm_src_env #(
     longint unsigned first;
     longint unsigned panel;
     bit half;
-    panel = fp64 ? AccHalfBlocks8 : AccHalfBlocks4;
+    panel = acc_half_blocks(Cfg, fp64);
     first = first_base;
     half = 1'b0;
     a_colidx = 64'h0000_0010_0000_0000 + 4 * $urandom_range(0, 1023);
@@ -541,7 +541,7 @@ module spmm_src_env #(
                member_count, last_member - first_member + 1,
                real'(member_count) / real'(last_member - first_member + 1));
     end else if (test == "huge") begin
-      // rows of the widest C, 2^18 passes each in FP32
+      // rows of the widest C, 2^18 passes each in FP32 at the default configuration
       clear_workload();
       build(rows, 64'h1_FFFF_FFF0, 1, max_count, 0, 64'h2000_0000, 64'h2000_0000, 1, fp64);
       pulse_start();

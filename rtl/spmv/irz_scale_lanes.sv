@@ -1,4 +1,4 @@
-module irz_spmm_out_lanes #(
+module irz_scale_lanes #(
     parameter bit HasFp64 = 1'b1,
     localparam int unsigned Lanes = 4,
     localparam int unsigned PieceW = Lanes * 64
