@@ -92,9 +92,10 @@ read and one write per cycle.
      - slot[9:3]
 
 Because col_base is a multiple of 8 and P = H >> wlog is at least 8, the bank depends only on the
-column. The layout is chosen by the command type: type FP64 uses the FP64 layout and FP64 timing for
-every opcode, SYMBOLIC included, because the block array also takes its timing from the type field.
-The window former must therefore size SYMBOLIC windows with H = 1,024 when the type field is FP64.
+column. The layout and the timing are chosen by ``cmd_i.desc.dtype`` alone: FP64 uses the FP64
+layout and timing, every other type the 4-byte ones. The command processor broadcasts SYMBOLIC with
+the FP32 type whatever its descriptor holds, so SYMBOLIC always runs in the 4-byte layout with the
+same H as the row scan and the k-merge.
 
 Read-modify-write
 -----------------

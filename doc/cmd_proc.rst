@@ -168,20 +168,85 @@ Descriptor check
    * - Stage
      - Work
    * - 1
-     - opcode, type, dimension, count and alignment checks; 16 x 16 partial products of
-       (m - 1) ldc; region base minus one
+     - opcode, type, dimension, count and alignment checks; 16 x 16 partial products of m ldc and
+       k ldb; base minus one of every region and operand array
    * - 2
-     - middle partial sum; region sizes that are shifts of m, mb or cap
+     - middle partial sums; region and operand sizes that are shifts of m, k, mb, kb, nnz or cap
    * - 3
-     - (m - 1) ldc
+     - m ldc and k ldb
    * - 4
-     - SPMM size ((m - 1) ldc + n) o
+     - SPMM sizes ((m - 1) ldc + n) o of C and ((k - 1) ldb + n) e of dense B
    * - 5
-     - region limits as base - 1 + size in 68 bits; a carry past bit 63 is a bad descriptor
+     - limits as base - 1 + size in 68 bits; a carry past bit 63 is a bad descriptor
    * - out
      - bad flag, region table, mb, kb, nb
 
-Every stage has at most one 64-bit adder. The region table is placed in ``cmd_o.region`` in this
+The operand arrays are checked in six slots, one per descriptor address field that names an input.
+Their sizes follow the operand table of the interface specification.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slot
+     - Field
+     - SPMV
+     - SPMM
+     - SPGEMM, SYMBOLIC
+     - CONVERT
+     - DOT
+     - AXPY
+   * - 0
+     - A rowptr
+     - 8 (mb + 1)
+     - 8 (mb + 1)
+     - 8 (mb + 1)
+     - 8 (m + 1) or 8 (mb + 1)
+     - 
+     - 
+   * - 1
+     - A colidx
+     - 4 nnz
+     - 4 nnz
+     - 4 nnz
+     - 4 nnz
+     - 
+     - 
+   * - 2
+     - A values
+     - 16 e nnz
+     - 16 e nnz
+     - 16 e nnz (SPGEMM)
+     - e nnz or 16 e nnz
+     - 
+     - 
+   * - 3
+     - B rowptr
+     - x, e k
+     - dense B
+     - 8 (kb + 1)
+     - 
+     - x, e m
+     - x, e m
+   * - 4
+     - B colidx
+     - 
+     - 
+     - 4 (B nnzb)
+     - 
+     - y, e m
+     - 
+   * - 5
+     - B values
+     - 
+     - 
+     - 16 e (B nnzb) (SPGEMM)
+     - 
+     - 
+     - 
+
+The y of SPMV and AXPY and the old C of SPMM are their output regions and are checked as such.
+
+Every stage has at most one 64-bit adder per slot. The region table is placed in ``cmd_o.region`` in this
 order.
 
 .. list-table::
@@ -217,6 +282,11 @@ order.
      - unused
 
 A region of size 0 (cap of 0) is marked not valid. A region's limit is its last byte.
+
+SYMBOLIC has no type. The check accepts any type field on it, and ``cmd_o.desc.dtype`` carries FP32
+for SYMBOLIC whatever the descriptor holds. Every unit takes the type from ``cmd_o`` and none decodes
+the opcode for it, so the row scan, the k-merge, the block array, the B cache and the accumulator
+always agree on the FP32 layout and on the 4-byte H.
 
 Records and interrupts
 ----------------------
@@ -289,9 +359,13 @@ The checks are written from the interface specification.
    * - ``error_register_first_error``
      - first error kept, clear, ties, late errors, RECORD_ERROR
    * - ``bad_descriptor_checks``
-     - each check reachable with SPMV through the whole block, region against the top of memory
+     - each check reachable with SPMV through the whole block, region and operand arrays against
+       the top of memory
    * - ``descriptor_check_all_opcodes``
-     - 6,000 random descriptors of every opcode against the check model
+     - 6,000 random descriptors of every opcode against the check model, operand arrays included
+   * - ``descriptor_check_operand_bounds``
+     - every operand slot of SPMM, SPGEMM, SYMBOLIC, CONVERT, DOT and AXPY with its array ending
+       exactly at 2^64 - 1 and one beat past it, and SYMBOLIC with type fields 0, 3, 4 and 15
    * - ``random_traffic``
      - random traffic, errors, aborts, record errors and backpressure
    * - ``reset_mid_traffic``

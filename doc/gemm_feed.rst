@@ -214,7 +214,8 @@ longer than the half with skipped positions and up to three panel passes, window
 of the window former, positions near 2^31, m and n that are not multiples of 4, all four types,
 SYMBOLIC, and a kill in mid-traffic followed by a new command. The SPMM workloads run one-row FIFO
 windows in passes of up to H columns, with rows without blocks (aload count 0, no member), one member
-per k-group and up to H B blocks per k-group.
+per k-group and up to H B blocks per k-group. H is taken from the configuration of the bench, as in
+the dispatcher (128 blocks, 64 for FP64, at IrzTestCfg).
 
 .. list-table::
    :header-rows: 1

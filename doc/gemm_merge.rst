@@ -56,7 +56,7 @@ Ports
      - output streams as defined in the SpGEMM path document, section Stream order
 
 Fields of ``cmd_i`` that are used: ``desc.opcode`` (no aload for SYMBOLIC), ``desc.dtype`` (panel
-width), ``desc.k`` (kmask), ``desc.b_colidx``, ``desc.b_nnz`` (assertion only) and ``nb``.
+width, FP32 for SYMBOLIC as broadcast by the command processor), ``desc.k`` (kmask), ``desc.b_colidx``, ``desc.b_nnz`` (assertion only) and ``nb``.
 
 Merge buffer
 ------------
@@ -116,6 +116,12 @@ refilled after the rows of the current window and take no part in its selections
 opens the next window, only the rows that are not ahead are loaded, so most rows already hold their
 first two entries.
 
+A window closes once every row is exhausted or ahead, and no selection is pending. A window without
+entries therefore closes right after it opens, whatever the window before it held. A row loaded
+ahead from an empty window has no entry left, and is exhausted as soon as that window opens. The row
+end table of a half is written afresh for every window, so an empty window never sees the entries of
+the window that used the half before it.
+
 Output streams
 --------------
 
@@ -167,7 +173,8 @@ Panel passes
 On a panel pass (``first_panel`` and ``last_panel`` not both set) each member is its own k-group and
 its kgrp record depends on the walk. As the member enters the hold queue, a range walk of its whole B
 row is started. It counts the indices below ``col_base`` and those from ``col_base`` to
-``col_base + P - 1``, where P is 2,048 (1,024 for FP64) shifted right by ``wlog``. The result gives the
+``col_base + P - 1``, where P is H shifted right by ``wlog`` and H is ``Cfg.AccumBlocks`` / 2
+(``Cfg.AccumBlocks`` / 4 for FP64), the same H as the row scan and the accumulator. The result gives the
 in-panel subrange. When the member reaches the head of the hold queue it waits for its range result.
 An empty subrange drops the member and the k-group. Otherwise the member, a kgrp record with the
 subrange and a column walk of the subrange are sent. The column walk reads the subrange again, so

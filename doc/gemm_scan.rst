@@ -71,7 +71,8 @@ Sizes
      - 32
      - row pointer and index records of misses in flight
 
-None of them depends on Cfg. The window former uses Cfg.MaxWindowRows and Cfg.AwinBytes.
+None of them depends on Cfg. The window former uses Cfg.MaxWindowRows, Cfg.AwinBytes and
+Cfg.AccumBlocks.
 
 Index stream
 ------------
@@ -136,8 +137,10 @@ Windows
 -------
 
 The extent of a block row runs from the smallest first column to the largest last column over its A
-blocks whose B row has blocks. A row without such blocks has no extent. H is 1,024 for SPGEMM in FP64
-and 2,048 otherwise, including SYMBOLIC, which has no type. The A block limit is
+blocks whose B row has blocks. A row without such blocks has no extent. H is ``Cfg.AccumBlocks`` / 4
+for FP64 and ``Cfg.AccumBlocks`` / 2 for the other types (1,024 and 2,048 at the default
+configuration), taken from the type of ``cmd_i``. SYMBOLIC arrives with the FP32 type from the command
+processor, so its windows use the 4-byte H like the accumulator. The A block limit is
 min(Cfg.AwinBytes / 2 / (16 e), MergeEntries) for SPGEMM with e the input element size in bytes, and
 MergeEntries for SYMBOLIC.
 
@@ -271,13 +274,17 @@ after each command and kill.
    * - scan_kill_restart
      - kill in mid-command and a following command
    * - scan_empty_window
-     - a window whose rows have no blocks after a window with one entry
+     - a window with one entry after a window whose rows have no blocks
+   * - scan_entry_then_empty
+     - one block at (0, 0) of 64 block rows, so a window without entries follows one with an
+       entry, and one block whose B row spans 1,024 or 1,500 columns (a two-row and a one-row FIFO
+       window) followed by 70 rows without blocks, each for SPGEMM and SYMBOLIC
    * - scan_banded_rate
      - the banded case (1,024 block rows, 9 blocks per row), checked against 29,500 cycles
-   * - fetch_random, fetch_banded, fetch_dense_row, fetch_bad_b_rowptr, fetch_empty_window
+   * - fetch_random, fetch_banded, fetch_dense_row, fetch_bad_b_rowptr, fetch_empty_window,
+       fetch_entry_then_empty, fetch_entry_then_empty_stalls
      - the same cases through irz_meta_fetch with the merge, sinks on its four streams, the plan
-       checked inside and the feed windows counted
+       checked inside, the feed windows and members counted, and idle checked after every command
 
-fetch_empty_window and fetch_bad_b_rowptr fail. After a window without entries that follows a window
-with one, irz_gemm_merge stays busy and irz_meta_fetch never reports idle. The same plan passes the
-scan checks in scan_empty_window.
+Every window passes the k-merge, whether or not it has entries (see the k-merge document, section
+Merge), so irz_meta_fetch reports idle after each of these commands.

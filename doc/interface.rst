@@ -113,7 +113,9 @@ Both directions use 64-bit addresses, 512-bit data and 7-bit IDs.
 
 No burst crosses a 256-byte boundary. A read port uses IDs 0 to 127 and can have 128 bursts
 outstanding. Responses may come back in any order across IDs, and R beats of different IDs may
-interleave. RLAST must arrive on the last beat of each burst. The engine always accepts R and B
+interleave. RLAST must arrive on the last beat of each burst. A read ID is issued again only after
+the beat with RLAST of its previous burst has been accepted, never less than three cycles after that
+beat, and whether or not the data of that burst has been consumed inside the engine. The engine always accepts R and B
 responses (RREADY and BREADY can drop only while the block is in reset). A write port can have 128 bursts
 outstanding. AWID is chosen by the engine, W beats follow AW order, the W beats of a burst can be
 presented before its AW, and B responses may return in any order across IDs. WSTRB marks exactly the bytes that are written. Reads are made in whole beats and can
@@ -605,16 +607,48 @@ A dispatched descriptor completes as BAD_DESCRIPTOR, with no memory access other
 when any of these holds:
 
 * the opcode is not 1 to 7;
-* the type is above 3 (SYMBOLIC ignores the type);
+* the type is above 3, for every opcode other than SYMBOLIC (see `SYMBOLIC`_);
 * a dimension the command uses is 0 or above 2^31;
 * SPMM with ldb or ldc below n;
 * A nnzb, B nnzb, the CSR source nnz or cap is above 2^32;
 * an array is misaligned. Row pointers must be 8-byte aligned, column indices 4-byte aligned, BCSR4
   values and every dense vector or matrix (x, y, dense B, dense C) 64-byte aligned, CSR values aligned
   to their element size and the DOT result 8-byte aligned;
-* an output region (below) extends past address 2^64 - 1.
+* an operand array or an output region (both below) extends past address 2^64 - 1.
 
 Reserved words and bits are ignored.
+
+Operand arrays
+~~~~~~~~~~~~~~
+
+The arrays that a command reads follow from its descriptor as listed below. An array of 0 bytes
+(nnz of 0) has no extent. Every other array must lie below address 2^64, that is base + bytes - 1
+must not exceed 2^64 - 1, or the descriptor check fails. Here nnz is A nnzb or the CSR source nnz,
+kb = ceil(k/4), and e and o are the element sizes of `Output regions`_.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Arrays and their sizes in bytes
+   * - SPMV
+     - A rowptr 8 (mb + 1), A colidx 4 nnz, A values 16 e nnz, x e k, and y m o when beta is not zero
+   * - SPMM
+     - A rowptr, colidx and values as for SPMV, dense B ((k - 1) ldb + n) e, and dense C
+       ((m - 1) ldc + n) o when beta is not zero
+   * - SPGEMM
+     - A rowptr, colidx and values as for SPMV, B rowptr 8 (kb + 1), B colidx 4 (B nnzb), B values
+       16 e (B nnzb)
+   * - SYMBOLIC
+     - A rowptr 8 (mb + 1), A colidx 4 nnz, B rowptr 8 (kb + 1), B colidx 4 (B nnzb)
+   * - CONVERT to BCSR4
+     - source rowptr 8 (m + 1), source colidx 4 nnz, source values e nnz
+   * - CONVERT to CSR
+     - source rowptr 8 (mb + 1), source colidx 4 nnz, source values 16 e nnz
+   * - DOT
+     - x e m, y e m
+   * - AXPY
+     - x e m, y m o
 
 Output regions
 ~~~~~~~~~~~~~~
@@ -644,8 +678,51 @@ e is the input element size (8, 4, 2, 1) and the block sizes are 16 o and 16 e.
    * - DOT
      - result: 8 bytes
 
-The descriptor check keeps every region inside the address space, so the write engine's region check
-(status BOUNDS) is a safety net that a correct design never triggers.
+Every data write burst is checked against its region before its AW is issued. A burst is refused when
+one of its beats has a strobed byte outside the region, or has no strobed byte and none of its 64
+bytes inside the region. A refused burst issues no AW and no W beat, waits for no B response and is
+not counted among the command's writes, and the command ends with BOUNDS at the address of the burst's
+first beat. No AW is therefore issued for a beat that lies wholly outside the region. The descriptor
+check keeps every region inside the address space, so this check is a safety net that a correct
+design never triggers, and BOUNDS cannot be provoked at the ports.
+
+Reads
+~~~~~
+
+Reads are made in whole 64-byte beats. The table below gives, for each command, the entries that it
+must read. A beat that holds a byte of such an entry is a must-read beat. Every other beat of a
+256-byte granule that holds a byte of one of the command's operand arrays is a may-read beat, which
+the command may or may not read, depending on memory timing. No other beat is read. For SPMM the
+dense B beats outside the must-read set are never read (see `SPMM`_).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Must-read entries
+   * - SPMV
+     - A row pointers, column indices and values whole, the x elements 4 K to 4 K + 3 below k for
+       every block column K of a stored A block, and y whole when beta is not zero
+   * - SPMM
+     - A row pointers, column indices and values whole, the elements B(r, c) with c below n and r
+       from 4 K to 4 K + 3 and below k for every block column K of a stored A block, and C(i, j)
+       with i below m and j below n when beta is not zero
+   * - SPGEMM
+     - A row pointers and column indices whole, entries K and K + 1 of B's row pointers and the
+       column indices and value blocks of B row K for every block column K of a stored A block, and
+       every A value block whose B row holds at least one block
+   * - SYMBOLIC
+     - as for SPGEMM without any value block
+   * - CONVERT
+     - the source row pointers, column indices and values whole
+   * - DOT, AXPY
+     - x and y whole
+
+The must-read set applies to a command that would complete as OK or OVERFLOW. An SLVERR or DECERR
+response on a must-read beat ends the command with READ_ERROR, or with another error that the command
+meets (see `Status codes`_). An error response on a may-read beat ends the command with READ_ERROR
+when the beat is read, and has no effect when it is not, so both outcomes are correct. An A value
+block of SPGEMM whose B row is empty, for example, may be read or not.
 
 Completion record
 -----------------
@@ -892,6 +969,9 @@ SYMBOLIC computes the structure of A B without values. It writes P, an array of 
 with P[0] = 0 and P[I+1] = P[I] + the number of structural blocks of C block row I, as defined for
 SPGEMM, before any drop of zero blocks. Count is P[mb]. SYMBOLIC reads only row pointers and column
 indices. Its count is an upper bound of the SPGEMM count for the same operands.
+
+SYMBOLIC has no type. Its type field (word 0 bits [11:8]) is ignored, so every value from 0 to 15
+passes the descriptor check and gives the same P, count and reads.
 
 CONVERT
 ~~~~~~~

@@ -4,7 +4,8 @@ Write engine
 The write engine (irz_wr_engine) carries every memory write of the block. It takes data bursts from the
 datapath clients and completion records from the command processor, checks each data burst against the
 output regions of the running command, and issues the bursts on the two AXI4 write ports. A data burst
-that would strobe a byte outside its region is never issued.
+that would strobe a byte outside its region, or that has a beat lying wholly outside it, is never
+issued.
 
 The engine is built from one ingress (irz_wr_engine_ingress) and one port pipeline
 (irz_wr_engine_port) per write port, and a small record and error block in irz_wr_engine. Sizes and AXI
@@ -82,8 +83,10 @@ Region check
 Every data beat is checked on its own strobes. The lowest and highest strobed byte of the beat are found
 with two priority encoders and compared with the base and limit of the burst's region (``limit`` is the
 last byte). Because a region is one contiguous range, a beat is inside exactly when both bytes are inside,
-whatever the strobe pattern. The clients' strobes need not be contiguous. A beat with no strobe set
-writes nothing and passes when the region is valid.
+whatever the strobe pattern. The clients' strobes need not be contiguous. For a beat with no strobe set
+the encoders give the beat's last byte as the lowest and its first byte as the highest, so the same two
+comparisons pass it exactly when at least one of its 64 bytes lies in the region. Such a beat writes
+nothing, but an AW is never issued for an address range that misses the region.
 
 A burst is out of bounds when any of its beats is outside, its region index is 3 or names an invalid
 region, or its first beat address and length cross a 256-byte granule. Beats are staged until the last
@@ -212,7 +215,7 @@ The testbench (``dv/unit/wr_engine``) runs the engine with IrzDefaultCfg or IrzT
 Five clients send random bursts into three random regions with unaligned bases and limits, with full,
 contiguous, scattered and empty strobe patterns, and burst fields randomized on the beats that do not
 carry them. Some bursts leave their region by one byte at either edge, name region 3 or an invalid
-region, lie outside every region or cross a granule. A record source sends records throughout,
+region, lie outside every region, cross a granule, or carry beats without strobes outside their region. A record source sends records throughout,
 including during kill.
 
 Each port has its own AXI write memory with random AWREADY and WREADY stalls, an option to hold WREADY
@@ -237,7 +240,10 @@ cycles.
    * - wr_w_waits_for_aw
      - WREADY only after an AW has arrived
    * - wr_bounds, wr_bounds_stalls
-     - out-of-bounds bursts, drop and report, kill after the error
+     - out-of-bounds bursts, drop and report, kill after the error, at least one BOUNDS event
+   * - wr_bounds_unstrobed, wr_testcfg_bounds_unstrobed
+     - bursts without strobes below, just before and just past a region, and bursts whose last
+       strobed beat is the region's last while later beats have no strobes, all refused with BOUNDS
    * - wr_bresp_errors
      - SLVERR and DECERR on data and records
    * - wr_kill_outstanding, wr_kill_records

@@ -8,6 +8,11 @@ simulation exits 0 and the last non-empty line of its output, not counting Veril
 '- ...' trailer lines, contains PASS. Tests named in dv/tests/known_failing.txt are run and
 reported, and do not fail the run.
 
+A second top-level build, top_small, compiles the same testbench at irz_pkg::IrzTestCfg
+(+define+IRZ_TEST_CFG) without coverage and runs the tests named in
+dv/tests/top_small_tests.txt, with the plusargs of their lines in top_tests.txt, under the
+names small_<name>.
+
 With --perf only the top-level tests of dv/tests/perf_tests.txt run, every 'PERF' line they
 print is reported beside its requirement, and known failures are not excused. A test listed in
 perf_tests.txt is left out of the other runs unless it is named with --test.
@@ -104,10 +109,14 @@ def read_known_failing(root):
 
 TOP_TESTS = os.path.join("dv", "tests", "top_tests.txt")
 PERF_TESTS = os.path.join("dv", "tests", "perf_tests.txt")
+SMALL_TESTS = os.path.join("dv", "tests", "top_small_tests.txt")
+TOP_BENCHES = ("top", "top_small")
+SMALL_DEFINES = ["+define+IRZ_TEST_CFG"]
 
 
-def benches(root, build_root, perf=False):
-    """(bench name, top module, file list, tests file, build dir) for every testbench."""
+def benches(root, build_root, perf=False, small=False):
+    """(bench name, top module, file list, tests file, build dir) for every testbench, and with
+    small the top-level bench at the reduced configuration."""
     found = []
     unit_root = os.path.join(root, "dv", "unit")
     if os.path.isdir(unit_root) and not perf:
@@ -121,7 +130,22 @@ def benches(root, build_root, perf=False):
     if os.path.exists(os.path.join(root, top_tests)):
         found.append(("top", "irz_tb", os.path.join("dv", "tb", "files.f"), top_tests,
                       os.path.join(build_root, "top")))
+    if small and not perf and os.path.exists(os.path.join(root, SMALL_TESTS)):
+        found.append(("top_small", "irz_tb", os.path.join("dv", "tb", "files.f"), SMALL_TESTS,
+                      os.path.join(build_root, "top-small")))
     return found
+
+
+def small_tests(root):
+    """Tests named in top_small_tests.txt, with their top_tests.txt plusargs, as small_<name>."""
+    lines = {test[0]: test[1] for test in read_tests(os.path.join(root, TOP_TESTS))}
+    tests = []
+    for name, _ in read_tests(os.path.join(root, SMALL_TESTS)):
+        if name in lines:
+            tests.append(("small_" + name, lines[name]))
+        else:
+            tests.append(("small_" + name, ["+missing_top_test=" + name]))
+    return tests
 
 
 def top_level_tests(root, named):
@@ -267,11 +291,15 @@ def build(root, bench, coverage=False, make_jobs=2):
         if os.path.exists(os.path.join(root, path))
     ]
     # the top verilates the block unit once for its four instances (hier_block in its source)
-    hierarchical = ["--hierarchical"] if name == "top" else []
+    hierarchical = ["--hierarchical"] if name in TOP_BENCHES else []
+    # the reduced top is built without coverage, which it does not report
+    coverage = coverage and name != "top_small"
     flags = VERILATOR_FLAGS + (COVERAGE_FLAGS if coverage else [])
+    if name == "top_small":
+        flags = flags + SMALL_DEFINES
     # smaller C++ functions cut the compile time of a unit bench by about a fifth, at the same
     # simulation speed; the top keeps Verilator's default split
-    if name != "top":
+    if name not in TOP_BENCHES:
         flags = flags + ["--output-split-cfuncs", "1000"]
     flags[flags.index("-j") + 1] = str(make_jobs)
     command = (["verilator"] + flags + hierarchical +
@@ -315,8 +343,9 @@ def last_line(text):
 
 
 def run_test(root, bench, test, coverage=False):
-    _, top, _, _, build_dir = bench
+    bench_name, top, _, _, build_dir = bench
     name, plusargs = test
+    coverage = coverage and bench_name != "top_small"
     plusargs = case_args(plusargs)
     if coverage:
         coverage_dir = os.path.join(os.path.abspath(build_dir), "coverage")
@@ -384,6 +413,8 @@ def build_order(selected):
         bench = item[0]
         if bench[0] == "top":
             return float("inf")
+        if bench[0] == "top_small":
+            return float("1e9")
         path = os.path.join(bench[4], "build-seconds.txt")
         try:
             with open(path) as handle:
@@ -411,7 +442,7 @@ def run_all(root, build_root, selected, model_tests, results, jobs, coverage):
                 continue
             # a mutant copy runs with one job, so its build compiles one file at a time and eight
             # copies side by side stay within the machine's memory
-            make_jobs = top_jobs if bench[0] == "top" else min(2, jobs)
+            make_jobs = top_jobs if bench[0] in TOP_BENCHES else min(2, jobs)
             pending[pool.submit(build, root, bench, coverage, make_jobs)] = ("build", bench,
                                                                            tests)
 
@@ -442,9 +473,9 @@ def run_all(root, build_root, selected, model_tests, results, jobs, coverage):
                         for test in tests:
                             results[test[0]] = ("build_error", 0.0,
                                                 os.path.join(bench[4], "build.log"))
-                    elif bench[0] == "top" and not gate["cases"]:
+                    elif bench[0] in TOP_BENCHES and not gate["cases"]:
                         gate["held"].append((bench, tests))
-                    elif bench[0] == "top" and not gate["cases_ok"]:
+                    elif bench[0] in TOP_BENCHES and not gate["cases_ok"]:
                         for test in tests:
                             results[test[0]] = ("no_cases", 0.0, "")
                     else:
@@ -487,18 +518,20 @@ def main():
     use_compiler_cache(root)
     known = {} if args.perf else read_known_failing(root)
     selected = []
-    for bench in benches(root, build_root, args.perf):
+    for bench in benches(root, build_root, args.perf, small=True):
         if args.unit and bench[0] != args.unit:
             continue
         if bench[0] == "top" and not args.perf:
             tests = top_level_tests(root, args.test)
+        elif bench[0] == "top_small":
+            tests = small_tests(root)
         else:
             tests = read_tests(os.path.join(root, bench[3]))
         if args.test:
             tests = [test for test in tests if test[0] in args.test]
         if args.unit or tests:
             selected.append((bench, tests))
-    if args.unit and not selected:
+    if args.unit and not selected and args.unit != "model":
         print("no testbench named %s" % args.unit)
         print("0 passed, 1 failed")
         return 1
@@ -509,7 +542,7 @@ def main():
     if not args.test and not args.perf and args.unit in (None, "model"):
         model_tests.append(("model_self_check",
                             ["dv/model/check_model.py", os.path.join(build_rel, "model", "cases")]))
-    if any(bench[0] == "top" for bench, _ in selected):
+    if any(bench[0] in TOP_BENCHES for bench, _ in selected):
         perf_names = {t[0] for t in read_tests(os.path.join(root, PERF_TESTS))}
         needs_perf = args.perf or bool(perf_names & set(args.test))
         model_tests.append(("model_gen_cases",

@@ -54,9 +54,7 @@ module irz_block_array #(
       dtype_q <= TypeFp32;
     end else if (cmd_start_i) begin
       spmv_mode_q <= (irz_opcode_e'(cmd_i.desc.opcode) == OpSpmv);
-      // symbolic ignores the type and runs in the fp32 form, as the accumulator does
-      dtype_q <= (irz_opcode_e'(cmd_i.desc.opcode) == OpSymbolic) ? TypeFp32 :
-                 irz_dtype_e'(cmd_i.desc.dtype);
+      dtype_q <= irz_dtype_e'(cmd_i.desc.dtype);
     end
   end
 

@@ -20,6 +20,10 @@ module irz_cmd_check #(
   localparam int unsigned DimW = irz_pkg::DimW;
   localparam logic [31:0] MaxDim = 32'h8000_0000;
   localparam logic [63:0] MaxCount = 64'h1_0000_0000;
+  localparam int unsigned NumOperands = 6;
+  localparam int unsigned NumProducts = 2;
+  localparam int unsigned ProductC = 0;
+  localparam int unsigned ProductB = 1;
 
   typedef logic [SizeW-1:0] size_t;
 
@@ -52,7 +56,10 @@ module irz_cmd_check #(
   logic               [                    2:0] in_shift;
   logic               [                    2:0] out_shift;
   logic               [               DimW+1:0] n_minus_ldc;
+  logic               [               DimW+1:0] n_minus_ldb;
   logic               [               CapW-1:0] cap;
+  logic               [               CapW-1:0] a_nnz;
+  logic               [               CapW-1:0] b_nnz;
 
   logic                                         s1_bad_q;
   logic                                         s1_spmm_q;
@@ -63,37 +70,52 @@ module irz_cmd_check #(
   logic                                         s1_dot_q;
   logic               [                    2:0] s1_in_shift_q;
   logic               [                    2:0] s1_out_shift_q;
-  logic               [            2*HalfW-1:0] s1_ll_q;
-  logic               [            2*HalfW-1:0] s1_lh_q;
-  logic               [            2*HalfW-1:0] s1_hl_q;
-  logic               [            2*HalfW-1:0] s1_hh_q;
-  logic               [               DimW+1:0] s1_n_minus_ldc_q;
+  logic               [            2*HalfW-1:0] s1_ll_q          [NumProducts];
+  logic               [            2*HalfW-1:0] s1_lh_q          [NumProducts];
+  logic               [            2*HalfW-1:0] s1_hl_q          [NumProducts];
+  logic               [            2*HalfW-1:0] s1_hh_q          [NumProducts];
+  logic               [               DimW+1:0] s1_n_minus_ld_q  [NumProducts];
   logic               [     irz_pkg::BlkDimW:0] s1_mb_q;
+  logic               [     irz_pkg::BlkDimW:0] s1_kb_q;
   size_t                                        s1_base_m1_q     [irz_pkg::NumRegions];
   logic               [irz_pkg::NumRegions-1:0] s1_used_q;
+  size_t                                        s1_op_base_m1_q  [NumOperands];
+  logic                                         s1_bcsr_a_q;
+  logic                                         s1_a_values_q;
+  logic                                         s1_b_matrix_q;
+  logic                                         s1_b_values_q;
+  logic                                         s1_x_of_k_q;
+  logic                                         s1_x_of_m_q;
 
   // stage 2 sizes
   logic                                         s2_bad_q;
   logic                                         s2_spmm_q;
-  logic               [              2*HalfW:0] s2_mid_q;
-  logic               [            2*HalfW-1:0] s2_ll_q;
-  logic               [            2*HalfW-1:0] s2_hh_q;
+  logic               [              2*HalfW:0] s2_mid_q         [NumProducts];
+  logic               [            2*HalfW-1:0] s2_ll_q          [NumProducts];
+  logic               [            2*HalfW-1:0] s2_hh_q          [NumProducts];
   logic               [                    2:0] s2_out_shift_q;
+  logic               [                    2:0] s2_in_shift_q;
   size_t                                        s2_size_q        [irz_pkg::NumRegions];
+  size_t                                        s2_op_size_q     [NumOperands];
 
   // stage 3 and 4 leading-dimension product
   logic                                         s3_bad_q;
   logic                                         s3_spmm_q;
   logic               [                    2:0] s3_out_shift_q;
-  logic               [                   63:0] s3_product_q;
+  logic               [                    2:0] s3_in_shift_q;
+  logic               [                   63:0] s3_product_q     [NumProducts];
   size_t                                        s3_size_q        [irz_pkg::NumRegions];
+  size_t                                        s3_op_size_q     [NumOperands];
   logic                                         s4_bad_q;
   size_t                                        s4_size_q        [irz_pkg::NumRegions];
+  size_t                                        s4_op_size_q     [NumOperands];
 
   // stage 5 limits
   logic                                         s5_bad_q;
   logic               [irz_pkg::NumRegions-1:0] s5_over;
   size_t                                        s5_limit         [irz_pkg::NumRegions];
+  logic               [        NumOperands-1:0] s5_op_over;
+  size_t                                        s5_op_limit      [NumOperands];
 
   assign d = desc_i;
 
@@ -179,7 +201,10 @@ module irz_cmd_check #(
 
   // stage 1
   assign n_minus_ldc = (DimW + 2)'(d.n) - (DimW + 2)'(d.ldc);
+  assign n_minus_ldb = (DimW + 2)'(d.n) - (DimW + 2)'(d.ldb);
   assign cap = d.cap[CapW-1:0];
+  assign a_nnz = d.a_nnz[CapW-1:0];
+  assign b_nnz = d.b_nnz[CapW-1:0];
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
@@ -192,16 +217,35 @@ module irz_cmd_check #(
       s1_dot_q         <= op_dot;
       s1_in_shift_q    <= in_shift;
       s1_out_shift_q   <= out_shift;
-      s1_ll_q          <= d.m[HalfW-1:0] * d.ldc[HalfW-1:0];
-      s1_lh_q          <= d.m[HalfW-1:0] * d.ldc[2*HalfW-1:HalfW];
-      s1_hl_q          <= d.m[2*HalfW-1:HalfW] * d.ldc[HalfW-1:0];
-      s1_hh_q          <= d.m[2*HalfW-1:HalfW] * d.ldc[2*HalfW-1:HalfW];
-      s1_n_minus_ldc_q <= n_minus_ldc;
-      s1_mb_q          <= (irz_pkg::BlkDimW + 1)'((33'(d.m) + 33'd3) >> 2);
-      s1_base_m1_q[0]  <= size_t'(d.c_rowptr) - size_t'(1);
-      s1_base_m1_q[1]  <= size_t'(d.c_colidx) - size_t'(1);
-      s1_base_m1_q[2]  <= size_t'(d.c_values) - size_t'(1);
-      s1_used_q        <= {uses_cap, uses_cap, 1'b1};
+      s1_ll_q[ProductC]         <= d.m[HalfW-1:0] * d.ldc[HalfW-1:0];
+      s1_lh_q[ProductC]         <= d.m[HalfW-1:0] * d.ldc[2*HalfW-1:HalfW];
+      s1_hl_q[ProductC]         <= d.m[2*HalfW-1:HalfW] * d.ldc[HalfW-1:0];
+      s1_hh_q[ProductC]         <= d.m[2*HalfW-1:HalfW] * d.ldc[2*HalfW-1:HalfW];
+      s1_n_minus_ld_q[ProductC] <= n_minus_ldc;
+      s1_ll_q[ProductB]         <= d.k[HalfW-1:0] * d.ldb[HalfW-1:0];
+      s1_lh_q[ProductB]         <= d.k[HalfW-1:0] * d.ldb[2*HalfW-1:HalfW];
+      s1_hl_q[ProductB]         <= d.k[2*HalfW-1:HalfW] * d.ldb[HalfW-1:0];
+      s1_hh_q[ProductB]         <= d.k[2*HalfW-1:HalfW] * d.ldb[2*HalfW-1:HalfW];
+      s1_n_minus_ld_q[ProductB] <= n_minus_ldb;
+      s1_mb_q                   <= (irz_pkg::BlkDimW + 1)'((33'(d.m) + 33'd3) >> 2);
+      s1_kb_q                   <= (irz_pkg::BlkDimW + 1)'((33'(d.k) + 33'd3) >> 2);
+      s1_base_m1_q[0]           <= size_t'(d.c_rowptr) - size_t'(1);
+      s1_base_m1_q[1]           <= size_t'(d.c_colidx) - size_t'(1);
+      s1_base_m1_q[2]           <= size_t'(d.c_values) - size_t'(1);
+      s1_used_q                 <= {uses_cap, uses_cap, 1'b1};
+      s1_op_base_m1_q[0]        <= size_t'(d.a_rowptr) - size_t'(1);
+      s1_op_base_m1_q[1]        <= size_t'(d.a_colidx) - size_t'(1);
+      s1_op_base_m1_q[2]        <= size_t'(d.a_values) - size_t'(1);
+      s1_op_base_m1_q[3]        <= size_t'(d.b_rowptr) - size_t'(1);
+      s1_op_base_m1_q[4]        <= size_t'(d.b_colidx) - size_t'(1);
+      s1_op_base_m1_q[5]        <= size_t'(d.b_values) - size_t'(1);
+      s1_bcsr_a_q               <= op_spmv || op_spmm || op_spgemm || op_symbolic ||
+          (op_convert && to_csr);
+      s1_a_values_q             <= op_spmv || op_spmm || op_spgemm || (op_convert && to_csr);
+      s1_b_matrix_q             <= op_spgemm || op_symbolic;
+      s1_b_values_q             <= op_spgemm;
+      s1_x_of_k_q               <= op_spmv;
+      s1_x_of_m_q               <= op_dot || op_axpy;
     end
   end
 
@@ -210,10 +254,13 @@ module irz_cmd_check #(
     if (valid_q[0]) begin
       s2_bad_q       <= s1_bad_q;
       s2_spmm_q      <= s1_spmm_q;
-      s2_mid_q       <= (2 * HalfW + 1)'(s1_lh_q) + (2 * HalfW + 1)'(s1_hl_q);
+      for (int p = 0; p < NumProducts; p++) begin
+        s2_mid_q[p] <= (2 * HalfW + 1)'(s1_lh_q[p]) + (2 * HalfW + 1)'(s1_hl_q[p]);
+      end
       s2_ll_q        <= s1_ll_q;
       s2_hh_q        <= s1_hh_q;
       s2_out_shift_q <= s1_out_shift_q;
+      s2_in_shift_q  <= s1_in_shift_q;
 
       if (s1_vector_q) begin
         s2_size_q[0] <= size_t'(d.m) << s1_out_shift_q;
@@ -238,6 +285,45 @@ module irz_cmd_check #(
       end else begin
         s2_size_q[2] <= '0;
       end
+
+      // operand arrays, dense B of spmm follows in stage 4
+      if (s1_bcsr_a_q) begin
+        s2_op_size_q[0] <= (size_t'(s1_mb_q) + size_t'(1)) << 3;
+      end else if (s1_to_bcsr_q) begin
+        s2_op_size_q[0] <= (size_t'(d.m) + size_t'(1)) << 3;
+      end else begin
+        s2_op_size_q[0] <= '0;
+      end
+
+      s2_op_size_q[1] <= (s1_bcsr_a_q || s1_to_bcsr_q) ? size_t'(a_nnz) << 2 : '0;
+
+      if (s1_a_values_q) begin
+        s2_op_size_q[2] <= size_t'(a_nnz) << (3'd4 + s1_in_shift_q);
+      end else if (s1_to_bcsr_q) begin
+        s2_op_size_q[2] <= size_t'(a_nnz) << s1_in_shift_q;
+      end else begin
+        s2_op_size_q[2] <= '0;
+      end
+
+      if (s1_b_matrix_q) begin
+        s2_op_size_q[3] <= (size_t'(s1_kb_q) + size_t'(1)) << 3;
+      end else if (s1_x_of_k_q) begin
+        s2_op_size_q[3] <= size_t'(d.k) << s1_in_shift_q;
+      end else if (s1_x_of_m_q) begin
+        s2_op_size_q[3] <= size_t'(d.m) << s1_in_shift_q;
+      end else begin
+        s2_op_size_q[3] <= '0;
+      end
+
+      if (s1_b_matrix_q) begin
+        s2_op_size_q[4] <= size_t'(b_nnz) << 2;
+      end else if (s1_dot_q) begin
+        s2_op_size_q[4] <= size_t'(d.m) << s1_in_shift_q;
+      end else begin
+        s2_op_size_q[4] <= '0;
+      end
+
+      s2_op_size_q[5] <= s1_b_values_q ? size_t'(b_nnz) << (3'd4 + s1_in_shift_q) : '0;
     end
   end
 
@@ -247,19 +333,26 @@ module irz_cmd_check #(
       s3_bad_q       <= s2_bad_q;
       s3_spmm_q      <= s2_spmm_q;
       s3_out_shift_q <= s2_out_shift_q;
-      s3_product_q   <= {s2_hh_q, s2_ll_q} + (64'(s2_mid_q) << HalfW);
-      s3_size_q      <= s2_size_q;
+      s3_in_shift_q  <= s2_in_shift_q;
+      for (int p = 0; p < NumProducts; p++) begin
+        s3_product_q[p] <= {s2_hh_q[p], s2_ll_q[p]} + (64'(s2_mid_q[p]) << HalfW);
+      end
+      s3_size_q    <= s2_size_q;
+      s3_op_size_q <= s2_op_size_q;
     end
   end
 
   // stage 4
   always_ff @(posedge clk_i) begin
     if (valid_q[2]) begin
-      s4_bad_q  <= s3_bad_q;
-      s4_size_q <= s3_size_q;
+      s4_bad_q     <= s3_bad_q;
+      s4_size_q    <= s3_size_q;
+      s4_op_size_q <= s3_op_size_q;
       if (s3_spmm_q) begin
-        s4_size_q[0] <= (size_t'(s3_product_q) + size_t'($signed(s1_n_minus_ldc_q))) <<
-            s3_out_shift_q;
+        s4_size_q[0] <= (size_t'(s3_product_q[ProductC]) +
+            size_t'($signed(s1_n_minus_ld_q[ProductC]))) << s3_out_shift_q;
+        s4_op_size_q[3] <= (size_t'(s3_product_q[ProductB]) +
+            size_t'($signed(s1_n_minus_ld_q[ProductB]))) << s3_in_shift_q;
       end
     end
   end
@@ -270,11 +363,17 @@ module irz_cmd_check #(
     assign s5_over[r]  = (s4_size_q[r] != '0) && (s5_limit[r][SizeW-1:irz_pkg::AxiAddrW] != '0);
   end
 
+  for (genvar o = 0; o < NumOperands; o++) begin : gen_operand_limit
+    assign s5_op_limit[o] = s1_op_base_m1_q[o] + s4_op_size_q[o];
+    assign s5_op_over[o]  = (s4_op_size_q[o] != '0) &&
+        (s5_op_limit[o][SizeW-1:irz_pkg::AxiAddrW] != '0);
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s5_bad_q <= 1'b0;
     end else if (valid_q[3]) begin
-      s5_bad_q <= s4_bad_q || (|(s5_over & s1_used_q));
+      s5_bad_q <= s4_bad_q || (|(s5_over & s1_used_q)) || (|s5_op_over);
     end
   end
 

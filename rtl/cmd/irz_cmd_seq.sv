@@ -61,6 +61,7 @@ module irz_cmd_seq
   logic                                           rd_valid_q;
   logic                 [            RowIdxW-1:0] rd_row_q;
   irz_pkg::irz_desc_t                             desc_q;
+  irz_pkg::irz_desc_t                             cmd_desc;
   logic                 [                   31:0] seq_q;
   logic                                           cmd_start_q;
   logic                                           check_start_q;
@@ -296,13 +297,21 @@ module irz_cmd_seq
     end
   end
 
+  // symbolic has no type, so every unit is given fp32 and all of them agree on the accumulator half
+  always_comb begin
+    cmd_desc = desc_q;
+    if (irz_pkg::irz_opcode_e'(desc_q.opcode) == irz_pkg::OpSymbolic) begin
+      cmd_desc.dtype = irz_pkg::TypeFp32;
+    end
+  end
+
   assign check_start_o = check_start_q;
   assign check_desc_o  = desc_q;
 
   assign cmd_start_o   = cmd_start_q;
   assign kill_o        = kill_q;
   assign cmd_o.region  = region_q;
-  assign cmd_o.desc    = desc_q;
+  assign cmd_o.desc    = cmd_desc;
   assign cmd_o.queue   = holder_q;
   assign cmd_o.seq     = seq_q;
   assign cmd_o.mb      = mb_q;

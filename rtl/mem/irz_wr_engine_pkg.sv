@@ -41,9 +41,11 @@ package irz_wr_engine_pkg;
     logic [LineW-1:0]    line;
   } irz_wr_tag_t;
 
+  // a beat without strobes gives its last byte here and its first byte in last_strobe, so the
+  // region check passes it only when one of its bytes lies inside the region
   function automatic logic [ByteIdxW-1:0] first_strobe(irz_pkg::axi_strb_t strb);
     logic [ByteIdxW-1:0] index;
-    index = '0;
+    index = '1;
     for (int i = irz_pkg::BeatBytes - 1; i >= 0; i--) begin
       if (strb[i]) begin
         index = ByteIdxW'(i);

@@ -71,11 +71,8 @@ module irz_accum #(
       symbolic_q <= 1'b0;
       spmm_q <= 1'b0;
     end else if (cmd_start_i) begin
-      // symbolic ignores the type and uses the fp32 layout and timing
-      fp64_q <= (irz_dtype_e'(cmd_i.desc.dtype) == TypeFp64) &&
-                (irz_opcode_e'(cmd_i.desc.opcode) != OpSymbolic);
-      int8_q <= (irz_dtype_e'(cmd_i.desc.dtype) == TypeInt8) &&
-                (irz_opcode_e'(cmd_i.desc.opcode) != OpSymbolic);
+      fp64_q <= (irz_dtype_e'(cmd_i.desc.dtype) == TypeFp64);
+      int8_q <= (irz_dtype_e'(cmd_i.desc.dtype) == TypeInt8);
       symbolic_q <= (irz_opcode_e'(cmd_i.desc.opcode) == OpSymbolic);
       spmm_q <= (irz_opcode_e'(cmd_i.desc.opcode) == OpSpmm);
     end
@@ -523,6 +520,30 @@ module irz_accum #(
       wctl_fire && !wctl_i.finish |-> wctl_i.win.half == start_turn_q);
   start_when_idle_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_start_i |-> idle_o);
+
+  // products without a result per half, so that a drain never reads a half that still owes one
+  logic [1:0][7:0] flight_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flight_q <= '0;
+    end else begin
+      for (int unsigned h = 0; h < 2; h++) begin
+        logic [7:0] fired;
+        fired = '0;
+        for (int unsigned u = 0; u < NumUnits; u++) begin
+          if (acc_req_valid_i[u] && acc_req_ready_o[u] && acc_req_tag_i[u].half == 1'(h)) begin
+            fired = fired + 1'b1;
+          end
+        end
+        flight_q[h] <= flight_q[h] + fired - 8'(arrived[h]);
+      end
+    end
+  end
+
+  drain_reads_settled_half_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      drain_rd_valid |-> flight_q[drain_half_q] == '0);
 `endif
 
 endmodule

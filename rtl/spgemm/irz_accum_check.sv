@@ -144,5 +144,35 @@ module irz_accum_check #(
     end
   end
 
+  // the same slot checks as concurrent assertions
+  logic sum_half[NumUnits];
+  logic [SlotW-1:0] sum_slot[NumUnits];
+  logic read_half[NumUnits];
+  logic [SlotW-1:0] read_slot_index[NumUnits];
+  logic [NumUnits-1:0] sum_owed;
+  logic [NumUnits-1:0] sum_stale;
+  logic [NumUnits-1:0] read_owed;
+
+  always_comb begin
+    for (int unsigned u = 0; u < NumUnits; u++) begin
+      sum_half[u] = wait_half_q[u][sum_stage];
+      sum_slot[u] = wait_slot_q[u][sum_stage];
+      sum_owed[u] = wait_valid_q[u][sum_stage] && busy_q[sum_half[u]][sum_slot[u]];
+      sum_stale[u] = wait_valid_q[u][sum_stage] && (fold(acc_sum_i[u]) !=
+          (has_q[sum_half[u]][sum_slot[u]] ? fold_q[sum_half[u]][sum_slot[u]] : 32'd0));
+      read_half[u] = unit_rd_half_i[u];
+      read_slot_index[u] =
+          read_slot(UnitW'(u), unit_rd_bank_i[u], unit_rd_sub_i[u], unit_rd_word_i[u], fp64_i);
+      read_owed[u] = unit_rd_valid_i[u] && !kill_i && busy_q[read_half[u]][read_slot_index[u]];
+    end
+  end
+
+  sum_not_owed_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) sum_owed == '0);
+  sum_is_last_result_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) sum_stale == '0);
+  read_not_owed_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) read_owed == '0);
+
 endmodule
 `endif

@@ -144,8 +144,7 @@ module irz_bcache #(
   end
 
   // command fields, held until the next start
-  assign cmd_dtype = (irz_opcode_e'(cmd_i.desc.opcode) == OpSymbolic) ? TypeFp32 :
-                     irz_dtype_e'(cmd_i.desc.dtype);
+  assign cmd_dtype = irz_dtype_e'(cmd_i.desc.dtype);
   assign cmd_shift = elem_shift_in(cmd_dtype);
   assign array_last = OffsetW'(cmd_i.desc.b_values[7:0]) +
       (OffsetW'(cmd_i.desc.b_nnz[BlkIdxW-1:0]) << (4 + cmd_shift)) - OffsetW'(1);
@@ -493,6 +492,100 @@ module irz_bcache #(
     @(posedge clk_i) disable iff (!rst_ni) idle_o |-> (fill_rd_req_valid_o == '0) && !bblk_valid_o;
   endproperty
   assert property (p_idle_quiet);
+
+  // shadow of the directory: the line each slot was filled for, fills outstanding, and the pin
+  // queue with the line of each check
+  localparam int unsigned PinPtrW = $clog2(PinDepth);
+
+  logic [LineAddrW-1:0] slot_line_q[Cfg.BcacheLines];
+  logic [Cfg.BcacheLines-1:0] fill_open_q;
+  logic [LineAddrW-1:0] pin_line_q[PinDepth];
+  logic [SlotW-1:0] pin_entry_q[PinDepth];
+  logic [PinPtrW-1:0] pin_head_q;
+  logic [PinPtrW-1:0] pin_tail_q;
+  logic [$clog2(PinDepth+1)-1:0] pin_used_q;
+  logic [$clog2(PinDepth+1)-1:0] queued[Cfg.BcacheLines];
+  logic [Cfg.BcacheLines-1:0] pins_match;
+  logic pin_pop;
+
+  assign pin_pop = pin_valid && pin_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_open_q <= '0;
+      pin_head_q  <= '0;
+      pin_tail_q  <= '0;
+      pin_used_q  <= '0;
+    end else if (clear) begin
+      fill_open_q <= '0;
+      pin_head_q  <= '0;
+      pin_tail_q  <= '0;
+      pin_used_q  <= '0;
+    end else begin
+      if (pin_push && !pin_pop) begin
+        pin_used_q <= pin_used_q + 1'b1;
+      end else if (pin_pop && !pin_push) begin
+        pin_used_q <= pin_used_q - 1'b1;
+      end
+      for (int c = 0; c < 4; c++) begin
+        if (done_valid[c]) begin
+          fill_open_q[done_slot[c]] <= 1'b0;
+        end
+      end
+      if (fill_valid != '0) begin
+        fill_open_q[fill_slot] <= 1'b1;
+      end
+      if (pin_push) begin
+        pin_tail_q <= pin_tail_q + 1'b1;
+      end
+      if (pin_pop) begin
+        pin_head_q <= pin_head_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fill_valid != '0) begin
+      slot_line_q[fill_slot] <= fill_line;
+    end
+    if (pin_push) begin
+      pin_line_q[pin_tail_q]  <= u_tags.b_look_q.line;
+      pin_entry_q[pin_tail_q] <= pin_push_slot;
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < Cfg.BcacheLines; s++) begin
+      queued[s] = '0;
+    end
+    for (int e = 0; e < PinDepth; e++) begin
+      if (e < int'(pin_used_q)) begin
+        queued[pin_entry_q[PinPtrW'(int'(pin_head_q) + e)]] =
+            queued[pin_entry_q[PinPtrW'(int'(pin_head_q) + e)]] + 1'b1;
+      end
+    end
+    for (int s = 0; s < Cfg.BcacheLines; s++) begin
+      pins_match[s] = (u_tags.pins_q[s] == PinW'(queued[s]));
+    end
+  end
+
+  // a victim never has a fill outstanding, every pin is one pin queue entry, and a delivery reads
+  // the line its check was made for
+  property p_victim_not_filling;
+    @(posedge clk_i) disable iff (!rst_ni || clear) fill_valid != '0 |-> !fill_open_q[fill_slot];
+  endproperty
+  assert property (p_victim_not_filling);
+
+  property p_pins_match_queue;
+    @(posedge clk_i) disable iff (!rst_ni || clear) &pins_match;
+  endproperty
+  assert property (p_pins_match_queue);
+
+  property p_delivery_line;
+    @(posedge clk_i) disable iff (!rst_ni || clear)
+    pin_pop |-> slot_line_q[pin_slot] == pin_line_q[pin_head_q];
+  endproperty
+  assert property (p_delivery_line);
 `endif
 
 endmodule

@@ -150,12 +150,14 @@ module irz_gemm_merge #(
       .idle_o       (core_idle)
   );
 
-  irz_gemm_merge_out u_out (
+  irz_gemm_merge_out #(
+      .Cfg(Cfg)
+  ) u_out (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .flush_i             (flush),
       .dim_k_i             (cmd_i.desc.k),
-      .fp64_i              ((cmd_i.desc.dtype == TypeFp64) && (cmd_i.desc.opcode == OpSpgemm)),
+      .fp64_i              (cmd_i.desc.dtype == TypeFp64),
       .symbolic_i          (cmd_i.desc.opcode == OpSymbolic),
       .grp_valid_i         (grp_valid),
       .grp_ready_o         (grp_ready),

@@ -1,4 +1,5 @@
 module irz_gemm_merge_out #(
+    parameter irz_pkg::irz_cfg_t Cfg = irz_pkg::IrzDefaultCfg,
     localparam int unsigned ColEndW = irz_pkg::BlkDimW + 1
 ) (
     input  logic                                            clk_i,
@@ -126,7 +127,7 @@ module irz_gemm_merge_out #(
   logic            [             BlkIdxW-1:0] group_count;
 
   // window seen at the input
-  assign panel_width = ColEndW'(fp64_i ? AccHalfBlocks8 : AccHalfBlocks4) >> grp_i.win.wlog;
+  assign panel_width = ColEndW'(acc_half_blocks(Cfg, fp64_i)) >> grp_i.win.wlog;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -256,7 +257,7 @@ module irz_gemm_merge_out #(
   // next panel base: the smallest column at or beyond this pass's end over the row's B rows,
   // rounded down to 8, reported to the row scan when a pass that is not the row's last ends
   assign out_col_end = ColEndW'(out_win_q.col_base) +
-      (ColEndW'(fp64_i ? AccHalfBlocks8 : AccHalfBlocks4) >> out_win_q.wlog);
+      (ColEndW'(acc_half_blocks(Cfg, fp64_i)) >> out_win_q.wlog);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

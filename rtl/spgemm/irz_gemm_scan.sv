@@ -119,8 +119,7 @@ module irz_gemm_scan #(
       ((cmd_i.desc.opcode == OpSpgemm) || (cmd_i.desc.opcode == OpSymbolic));
 
   // accumulator half and A window half in blocks
-  assign panel_cols = ((cmd_i.desc.opcode == OpSpgemm) && (cmd_i.desc.dtype == TypeFp64)) ?
-      PanelColW'(AccHalfBlocks8) : PanelColW'(AccHalfBlocks4);
+  assign panel_cols = PanelColW'(acc_half_blocks(Cfg, cmd_i.desc.dtype == TypeFp64));
   assign awin_limit = pos_t'(AwinHalfBlocks4) >> elem_shift_in(irz_dtype_e'(cmd_i.desc.dtype));
   assign block_limit = ((cmd_i.desc.opcode == OpSymbolic) || (awin_limit > pos_t'(MergeEntries))) ?
       pos_t'(MergeEntries) : awin_limit;

@@ -77,6 +77,7 @@ enum irz_opcode {
   IRZ_OP_AXPY = 7
 };
 
+/* SYMBOLIC has no type and accepts any value in the field */
 enum irz_type {
   IRZ_TYPE_FP64 = 0,
   IRZ_TYPE_FP32 = 1,

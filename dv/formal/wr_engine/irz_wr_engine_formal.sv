@@ -297,4 +297,15 @@ module irz_wr_engine_formal #(
   end
 `endif
 
+`ifdef REACH
+  // states the bounded proof must reach: every burst slot of the port taken, and the b tag queue
+  // full
+  always_comb begin
+    if (rst_ni) begin
+      cover (u_dut.gen_port[0].u_port.burst_cnt_q == 3'(Cfg.WrOutstanding));
+      cover (u_dut.gen_port[0].u_port.tag_count == 3'(Cfg.WrOutstanding));
+    end
+  end
+`endif
+
 endmodule

@@ -267,13 +267,18 @@ module cmd_proc_tb;
   task automatic check_started_cmd();
     int q;
     check_result_t m;
+    irz_desc_t broadcast_desc;
     q = int'(stub_cmd.queue);
     if (stub_cmd.seq != 32'(recorded[q]))
       $fatal(1, "start of queue %0d seq %0d, expected seq %0d", q, stub_cmd.seq, recorded[q]);
     if (!desc_store.exists(key(q, int'(stub_cmd.seq))))
       $fatal(1, "start of an uncommitted descriptor q%0d seq %0d", q, stub_cmd.seq);
     stub_desc = desc_store[key(q, int'(stub_cmd.seq))];
-    if (stub_cmd.desc != stub_desc) $fatal(1, "started descriptor differs from the committed one");
+    // symbolic has no type and is broadcast as fp32
+    broadcast_desc = stub_desc;
+    if (stub_desc.opcode == OpSymbolic) broadcast_desc.dtype = TypeFp32;
+    if (stub_cmd.desc != broadcast_desc)
+      $fatal(1, "started descriptor differs from the committed one");
     if (must_abort.exists(key(q, int'(stub_cmd.seq))))
       $fatal(1, "aborted descriptor q%0d seq %0d was started", q, stub_cmd.seq);
     m = check_model(stub_desc, BuildOpcodes);

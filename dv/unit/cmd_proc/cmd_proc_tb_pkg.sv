@@ -77,6 +77,13 @@ package cmd_proc_tb_pkg;
     logic [127:0] cap;
     logic [127:0] size[3];
     logic [127:0] last;
+    logic [127:0] k;
+    logic [127:0] kb;
+    logic [127:0] n;
+    logic [127:0] a_nnz;
+    logic [127:0] b_nnz;
+    logic [63:0] op_base[6];
+    logic [127:0] op_size[6];
     bit uses_k;
     bit uses_n;
     op = int'(d.opcode);
@@ -204,6 +211,49 @@ package cmd_proc_tb_pkg;
       last = 128'(r.base[i]) + size[i] - 1;
       r.limit[i] = last[63:0];
       if (size[i] != 0 && last > 128'hFFFF_FFFF_FFFF_FFFF) r.bad = 1;
+    end
+
+    // operand arrays, each below 2^64 like the regions
+    k = 128'(d.k);
+    kb = (k + 3) / 4;
+    n = 128'(d.n);
+    a_nnz = 128'(d.a_nnz[32:0]);
+    b_nnz = 128'(d.b_nnz[32:0]);
+    foreach (op_size[i]) op_size[i] = 0;
+    op_base[0] = d.a_rowptr;
+    op_base[1] = d.a_colidx;
+    op_base[2] = d.a_values;
+    op_base[3] = d.b_rowptr;
+    op_base[4] = d.b_colidx;
+    op_base[5] = d.b_values;
+    case (op)
+      1, 2, 3, 4: begin
+        op_size[0] = 8 * (mb + 1);
+        op_size[1] = 4 * a_nnz;
+        if (op != 4) op_size[2] = 16 * e * a_nnz;
+        if (op == 1) op_size[3] = e * k;
+        if (op == 2) op_size[3] = ((k - 1) * 128'(d.ldb) + n) * e;
+        if (op == 3 || op == 4) begin
+          op_size[3] = 8 * (kb + 1);
+          op_size[4] = 4 * b_nnz;
+        end
+        if (op == 3) op_size[5] = 16 * e * b_nnz;
+      end
+      5: begin
+        op_size[0] = to_csr ? 8 * (mb + 1) : 8 * (m + 1);
+        op_size[1] = 4 * a_nnz;
+        op_size[2] = to_csr ? 16 * e * a_nnz : e * a_nnz;
+      end
+      6: begin
+        op_size[3] = e * m;
+        op_size[4] = e * m;
+      end
+      7: op_size[3] = e * m;
+      default: ;
+    endcase
+    for (int i = 0; i < 6; i++) begin
+      last = 128'(op_base[i]) + op_size[i] - 1;
+      if (op_size[i] != 0 && last > 128'hFFFF_FFFF_FFFF_FFFF) r.bad = 1;
     end
     return r;
   endfunction

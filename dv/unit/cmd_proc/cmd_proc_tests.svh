@@ -833,6 +833,30 @@ function automatic irz_desc_t good_desc();
   return d;
 endfunction
 
+// aligned operands for the matrix and vector opcodes, m of 100 (mb 25), k of 100 (kb 25), 1,000
+// blocks of A, 16 of B
+function automatic irz_desc_t spgemm_desc(irz_opcode_e opcode);
+  irz_desc_t d;
+  d = good_desc();
+  d.opcode = opcode;
+  d.k = 32'd100;
+  d.n = 32'd4;
+  d.ldb = 32'd4;
+  d.ldc = 32'd4;
+  d.a_rowptr = 64'h0000_0100_0000_0000;
+  d.a_colidx = 64'h0000_0200_0000_0000;
+  d.a_values = 64'h0000_0300_0000_0000;
+  d.b_rowptr = 64'h0000_0400_0000_0000;
+  d.b_colidx = 64'h0000_0500_0000_0000;
+  d.b_values = 64'h0000_0600_0000_0000;
+  d.b_nnz = 64'd16;
+  d.c_rowptr = 64'h0000_0700_0000_0000;
+  d.c_colidx = 64'h0000_0800_0000_0000;
+  d.c_values = 64'h0000_0900_0000_0000;
+  d.cap = 64'd64;
+  return d;
+endfunction
+
 task automatic test_bad_desc();
   irz_desc_t cases[$];
   bit bad[$];
@@ -981,8 +1005,142 @@ task automatic test_bad_desc();
   d.c_rowptr = 64'hFFFF_FFFE_0000_0000;
   cases.push_back(d);
   bad.push_back(0);
+
+  // spmv operand arrays against the top of the address space
+  d = good_desc();
+  d.b_rowptr = 64'hFFFF_FFFF_FFFF_FEC0;
+  cases.push_back(d);
+  bad.push_back(0);
+  d = good_desc();
+  d.b_rowptr = 64'hFFFF_FFFF_FFFF_FF00;
+  cases.push_back(d);
+  bad.push_back(1);
+  d = good_desc();
+  d.a_rowptr = 64'hFFFF_FFFF_FFFF_FF30;
+  cases.push_back(d);
+  bad.push_back(0);
+  d = good_desc();
+  d.a_rowptr = 64'hFFFF_FFFF_FFFF_FF38;
+  cases.push_back(d);
+  bad.push_back(1);
+  d = good_desc();
+  d.a_colidx = 64'hFFFF_FFFF_FFFF_F060;
+  cases.push_back(d);
+  bad.push_back(0);
+  d = good_desc();
+  d.a_colidx = 64'hFFFF_FFFF_FFFF_F064;
+  cases.push_back(d);
+  bad.push_back(1);
   foreach (cases[i]) bad_case(cases[i], bad[i]);
   check_irq_err_regs();
+endtask
+
+// operand arrays of every opcode against the top of the address space, on the check unit
+
+task automatic check_case(input irz_desc_t d, input bit bad);
+  if (check_model(d, AllOpcodes).bad != bad) $fatal(1, "check model disagrees on a directed case");
+  check_one(d);
+endtask
+
+task automatic test_operand_bounds();
+  irz_desc_t cases[$];
+  bit bad[$];
+  irz_desc_t d;
+  logic [3:0] symbolic_types[] = '{4'd0, 4'd3, 4'd4, 4'd15};
+  d = spgemm_desc(OpSpmm);
+  d.k = 1000;
+  d.b_rowptr = 64'hFFFF_FFFF_FFFF_C180;
+  cases.push_back(d);
+  bad.push_back(0);
+  d = spgemm_desc(OpSpmm);
+  d.k = 1000;
+  d.b_rowptr = 64'hFFFF_FFFF_FFFF_C1C0;
+  cases.push_back(d);
+  bad.push_back(1);
+  d = spgemm_desc(OpSpmm);
+  d.k = 32'h8000_0000;
+  d.ldb = 32'hFFFF_FFFF;
+  d.b_rowptr = 64'h4000_0000_0000_0000;
+  cases.push_back(d);
+  bad.push_back(1);
+  d = spgemm_desc(OpSpgemm);
+  d.dtype = TypeFp64;
+  d.a_values = 64'hFFFF_FFFF_FFFE_0C00;
+  cases.push_back(d);
+  bad.push_back(0);
+  d = spgemm_desc(OpSpgemm);
+  d.dtype = TypeFp64;
+  d.a_values = 64'hFFFF_FFFF_FFFE_0C40;
+  cases.push_back(d);
+  bad.push_back(1);
+  d = spgemm_desc(OpSpgemm);
+  d.b_values = 64'hFFFF_FFFF_FFFF_FC00;
+  cases.push_back(d);
+  bad.push_back(0);
+  d = spgemm_desc(OpSpgemm);
+  d.b_values = 64'hFFFF_FFFF_FFFF_FC40;
+  cases.push_back(d);
+  bad.push_back(1);
+  d = spgemm_desc(OpSymbolic);
+  d.b_colidx = 64'hFFFF_FFFF_FFFF_FFC0;
+  cases.push_back(d);
+  bad.push_back(0);
+  d = spgemm_desc(OpSymbolic);
+  d.b_colidx = 64'hFFFF_FFFF_FFFF_FFC4;
+  cases.push_back(d);
+  bad.push_back(1);
+  d = spgemm_desc(OpSymbolic);
+  d.b_rowptr = 64'hFFFF_FFFF_FFFF_FF30;
+  cases.push_back(d);
+  bad.push_back(0);
+  d = spgemm_desc(OpSymbolic);
+  d.b_rowptr = 64'hFFFF_FFFF_FFFF_FF38;
+  cases.push_back(d);
+  bad.push_back(1);
+  d = spgemm_desc(OpConvert);
+  d.flags[FlagToCsrBit] = 1'b0;
+  d.a_nnz = 64'd4;
+  d.a_values = 64'hFFFF_FFFF_FFFF_FFF0;
+  cases.push_back(d);
+  bad.push_back(0);
+  d = spgemm_desc(OpConvert);
+  d.flags[FlagToCsrBit] = 1'b0;
+  d.a_nnz = 64'd4;
+  d.a_values = 64'hFFFF_FFFF_FFFF_FFF4;
+  cases.push_back(d);
+  bad.push_back(1);
+  d = spgemm_desc(OpConvert);
+  d.flags[FlagToCsrBit] = 1'b1;
+  d.a_rowptr = 64'hFFFF_FFFF_FFFF_FF30;
+  cases.push_back(d);
+  bad.push_back(0);
+  d = spgemm_desc(OpConvert);
+  d.flags[FlagToCsrBit] = 1'b1;
+  d.a_rowptr = 64'hFFFF_FFFF_FFFF_FF38;
+  cases.push_back(d);
+  bad.push_back(1);
+  d = spgemm_desc(OpDot);
+  d.b_colidx = 64'hFFFF_FFFF_FFFF_FE40;
+  cases.push_back(d);
+  bad.push_back(0);
+  d = spgemm_desc(OpDot);
+  d.b_colidx = 64'hFFFF_FFFF_FFFF_FE80;
+  cases.push_back(d);
+  bad.push_back(1);
+  d = spgemm_desc(OpAxpy);
+  d.b_rowptr = 64'hFFFF_FFFF_FFFF_FEC0;
+  cases.push_back(d);
+  bad.push_back(1);
+
+  // symbolic has no type, so every type field passes
+  foreach (symbolic_types[i]) begin
+    d = spgemm_desc(OpSymbolic);
+    d.dtype = symbolic_types[i];
+    cases.push_back(d);
+    bad.push_back(0);
+  end
+  foreach (cases[i]) check_case(cases[i], bad[i]);
+  $display("operand bounds: %0d cases", cases.size());
 endtask
 
 // descriptor check of every opcode, against the model
@@ -1204,6 +1362,7 @@ task automatic run_test(input string name);
     "err_reg": test_err_reg();
     "bad_desc": test_bad_desc();
     "check_unit": test_check_unit();
+    "operand_bounds": test_operand_bounds();
     "random": test_random();
     "reset_mid": test_reset_mid();
     default: $fatal(1, "unknown test %s", name);

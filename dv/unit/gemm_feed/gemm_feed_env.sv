@@ -672,7 +672,7 @@ module gemm_feed_env #(
     pos = chance(30) ? (64'h8000_0000 - 64'($urandom_range(0, 3000))) : 64'($urandom_range(0, 500));
     row0 = chance(30) ? (64'h1000_0000 - 64'($urandom_range(100, 3000))) : 0;
     half = 1'b0;
-    acc_half = (shift == 3) ? AccHalfBlocks8 : AccHalfBlocks4;
+    acc_half = acc_half_blocks(Cfg, shift == 3);
     for (int unsigned w = 0; w < windows; w++) begin
       if (chance(fifo_percent)) begin
         longint unsigned count;
@@ -804,7 +804,7 @@ module gemm_feed_env #(
     int unsigned min_count;
     pos = chance(30) ? (64'h8000_0000 - 64'($urandom_range(0, 3000))) : 64'($urandom_range(0, 500));
     half = 1'b0;
-    acc_half = (shift == 3) ? AccHalfBlocks8 : AccHalfBlocks4;
+    acc_half = acc_half_blocks(Cfg, shift == 3);
     pick = $urandom_range(0, 3);
     case (pick)
       0: nb = 1;

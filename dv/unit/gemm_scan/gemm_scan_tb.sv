@@ -516,7 +516,7 @@ module gemm_scan_tb;
   endfunction
 
   function automatic void build_expected();
-    int unsigned h = ((opcode == OpSpgemm) && (dtype == TypeFp64)) ? 1024 : 2048;
+    int unsigned h = acc_half_blocks(Cfg, dtype == TypeFp64);
     int unsigned limit;
     bit open = 0;
     int unsigned row0 = 0, rows = 0, wmin = 0, wmax = 0;
@@ -981,6 +981,53 @@ module gemm_scan_tb;
         a_idx.push_back(0);
         a_ptr[40] = 1;
         run_cmd(100000);
+      end
+      "entry_then_empty": begin
+        // one block at (0, 0) of 64 block rows, so the second window has no entry
+        case_banded(64);
+        a_idx.delete();
+        a_idx.push_back(0);
+        a_ptr[0] = 0;
+        for (int unsigned r = 1; r <= 64; r++) begin
+          a_ptr[r] = 1;
+        end
+        run_cmd(100000);
+        opcode = OpSymbolic;
+        run_cmd(100000);
+        opcode = OpSpgemm;
+
+        // one block whose B row spans 1,024 columns, then 70 rows without blocks
+        mb = 71;
+        kb = 4;
+        nb = 1024;
+        b_ptr = new[kb + 1];
+        b_idx.delete();
+        for (int unsigned k = 0; k < kb; k++) begin
+          b_ptr[k] = b_idx.size();
+          if (k == 0) for (int unsigned c = 0; c < 1024; c++) b_idx.push_back(c);
+        end
+        b_ptr[kb] = b_idx.size();
+        a_ptr = new[mb + 1];
+        a_idx.delete();
+        a_idx.push_back(0);
+        a_ptr[0] = 0;
+        for (int unsigned r = 1; r <= mb; r++) begin
+          a_ptr[r] = 1;
+        end
+        run_cmd(200000);
+        opcode = OpSymbolic;
+        run_cmd(200000);
+        opcode = OpSpgemm;
+
+        // the same with 1,500 columns, so the block is a one-row FIFO window
+        nb = 1500;
+        b_idx.delete();
+        for (int unsigned c = 0; c < 1500; c++) b_idx.push_back(c);
+        for (int unsigned k = 1; k <= kb; k++) b_ptr[k] = 1500;
+        run_cmd(200000);
+        opcode = OpSymbolic;
+        run_cmd(200000);
+        opcode = OpSpgemm;
       end
       "kill_restart": begin
         case_random(150, 60);

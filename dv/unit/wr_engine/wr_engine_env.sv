@@ -25,6 +25,7 @@ module wr_engine_env #(
   int                               num_cmds;
   int                               bursts_per_client;
   int                               oob_pct;
+  int                               unstrobed_pct;
   int                               err_pct;
   int                               kill_pct;
   int                               reset_pct;
@@ -702,12 +703,64 @@ module wr_engine_env #(
     return b;
   endfunction
 
+  // burst without a strobe on a beat that lies wholly outside its region, which must be refused
+  // before its AW like any other out-of-bounds burst
+  function automatic wr_burst make_outside_unstrobed(int c);
+    wr_burst b;
+    int r;
+    longint unsigned limit;
+    b = new;
+    b.client = c;
+    b.in_region = 1'b0;
+    fill_beats(b);
+    r = urand(2);
+    b.region = r;
+    limit = cmd.region[r].limit;
+    case (urand(
+        4
+    ))
+      0: begin
+        b.addr = (cmd.region[r].base - 64'd4096) & ~64'd63;
+        b.len  = urand(4 - int'(b.addr[7:6]));
+      end
+      1: begin
+        b.addr = (cmd.region[r].base & ~64'd63) - 64'd64;
+        b.len  = 0;
+      end
+      2: begin
+        b.addr = (limit | 64'd63) + 64'd1;
+        b.len  = urand(4 - int'(b.addr[7:6]));
+      end
+      default: begin
+        // last beat of the region strobed, the beats after it without strobes
+        b.addr = limit & ~64'd63;
+        if (b.addr[7:6] == 2'd3) begin
+          b.addr = (limit | 64'd63) + 64'd1;
+          b.len  = 0;
+        end else begin
+          b.len = 1 + urand(3 - int'(b.addr[7:6]));
+        end
+      end
+    endcase
+    for (int i = 0; i < MaxBeats; i++) begin
+      b.strb[i] = '0;
+    end
+    if (b.addr <= limit) begin
+      b.strb[0][limit[5:0]] = 1'b1;
+    end
+    return b;
+  endfunction
+
   function automatic void load_clients();
     wr_burst b;
     for (int c = 0; c < NumClients; c++) begin
       for (int n = 0; n < bursts_per_client; n++) begin
         if (oob_pct > 0 && urand(100) < oob_pct) begin
-          b = make_outside(c);
+          if (unstrobed_pct > 0 && urand(100) < unstrobed_pct) begin
+            b = make_outside_unstrobed(c);
+          end else begin
+            b = make_outside(c);
+          end
         end else begin
           b = make_inside(c);
         end
@@ -905,6 +958,7 @@ module wr_engine_env #(
       num_cmds = 20;
       bursts_per_client = 16;
       oob_pct = 0;
+      unstrobed_pct = 0;
       err_pct = 0;
       kill_pct = 0;
       reset_pct = 0;
@@ -925,6 +979,7 @@ module wr_engine_env #(
       void'($value$plusargs("cmds=%d", num_cmds));
       void'($value$plusargs("bursts=%d", bursts_per_client));
       void'($value$plusargs("oob_pct=%d", oob_pct));
+      void'($value$plusargs("unstrobed_pct=%d", unstrobed_pct));
       void'($value$plusargs("err_pct=%d", err_pct));
       void'($value$plusargs("kill_pct=%d", kill_pct));
       void'($value$plusargs("reset_pct=%d", reset_pct));
@@ -960,6 +1015,9 @@ module wr_engine_env #(
       wait_cycles(4);
       compare_memory();
       check_rate();
+      if (oob_pct > 0 && kill_pct == 0 && reset_pct == 0 && stat_bounds == 0) begin
+        $fatal(1, "tb: out-of-bounds bursts were sent but no bounds error was reported");
+      end
       $display("tb: %0d bursts, %0d bounds errors, %0d write errors, %0d records (%0d with errors)",
                stat_bursts, stat_bounds, stat_werr, stat_records, stat_rec_err);
       $display("tb: %0d kills (%0d with writes open, %0d bursts cut), %0d resets, %0d cycles",
