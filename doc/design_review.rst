@@ -3,7 +3,9 @@ Design review
 
 The architecture was reviewed before any RTL was written by reviewers who had no part in it and who
 were given only the requirements and the plan. They worked concrete cases through the plan and
-reported the faults they could show. A second reading of the plan later added S1 and S2. Each row
+reported the faults they could show. A second reading of the plan later added S1 and S2. The
+specification of the parts that changed after the plan was read again in the same way, and the
+budget of the SpMV path was worked again, which added R14 to R17. Each row
 gives the failing case, its severity, the change made, and the test or run that covers it. The last
 column says whether that test exists in this repository today.
 
@@ -149,3 +151,51 @@ column says whether that test exists in this repository today.
        arbitration.
      - Command-processor unit test ``completion_ring_flow`` and top-level ``queue_cpl_ring_full``
        (present, passing).
+   * - R14
+     - SYMBOLIC whose type field is 0, as a driver leaves it, because SYMBOLIC has no type. The row
+       scan sized windows with H = 2,048 while the accumulator and the k-merge took the FP64 layout
+       with H = 1,024. Rows 0 and 1 with C columns {0, 600} and {88} share a slot, so P came out as
+       [0, 1, 2] instead of [0, 2, 3], below the SPGEMM count. A row with columns {476, 1,500} and a
+       panel row with columns {0, 3,000, 4,100} failed in the same way.
+     - serious
+     - SYMBOLIC is one type, chosen in one place. The interface specification states that its type
+       field is ignored, so every value from 0 to 15 gives the same P, count and reads.
+     - Top-level ``symbolic_type0_c0_600_c88``, ``symbolic_type0_c476_1500``,
+       ``symbolic_type0_c0_3000_4100`` and their ``symbolic_type15_*`` forms (present, passing).
+   * - R15
+     - SPGEMM FP32 with a 256-square A whose only block is at (0, 0). The first window holds one
+       entry and the second none. After a window without entries that follows a window with one
+       entry, the k-merge stayed busy, the metadata fetcher never reported idle and the command never
+       completed.
+     - serious
+     - The k-merge closes a window without entries after any window.
+     - Top-level ``spgemm_fp32_one_block_256``, ``symbolic_one_block_256``, and
+       ``spgemm_fp32_one_block_256_b1024``, ``spgemm_fp64_one_block_256_b1024`` and
+       ``symbolic_one_block_256_b1024``, whose single A block meets a B row spanning 1,024 block
+       columns and is followed by empty rows (present, passing). Row-scan unit tests
+       ``fetch_empty_window`` and ``fetch_bad_b_rowptr`` (present, passing).
+   * - R16
+     - SPGEMM FP32 with an A row of 600 blocks of which only k = 0 meets a non-empty B row. The A
+       loader runs ahead and stops when the window releases its half, so how many A value beats are
+       read depends on memory timing. An SLVERR on beat 200 gave OK in some runs and READ_ERROR in
+       others, against a specification that called every A beat necessary.
+     - serious
+     - The interface specification lists the beats that each command must read and those that it may
+       read. An error on a may-read beat allows either outcome, and the model and the testbench accept
+       both there, with the output check applied only to the OK outcome.
+     - Top-level ``spgemm_a_slverr_must_read_fp32`` (beat 0), ``spgemm_a_slverr_may_read_200_fp32``
+       and ``spgemm_a_slverr_may_read_550_fp32``, each also as ``*_fastmem`` with a memory that
+       answers at once (present, passing). Beat 200 gave READ_ERROR and beat 550 gave OK
+       under both timings.
+   * - R17
+     - SPMV target. Two limits bind at about the same level. Row starts (16 contexts per unit, a
+       product recurrence of about 17 cycles and one round trip of about 600 cycles per row start,
+       over rows of 158 blocks) give about 0.77 blocks per cycle per unit. A-read IDs (24 per port per
+       unit, each held about 442 cycles under in-order return) give about 0.79. The 80% target needs
+       0.771. The index quota (8 per port, about 0.83) is next. Raising one bound alone gains little.
+     - serious (target missed)
+     - Both bounds are to be raised above 0.85 together, within 128 IDs per port and in-order return
+       to each consumer: more contexts per unit, a shorter ID hold, and a larger index quota taken
+       from clients that SPMV leaves idle.
+     - ``make perf``, test ``spmv_perf_fp32_8192`` (present, failing: see the known issues), with the
+       per-unit stall breakdown that the testbench prints for it.

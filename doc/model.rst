@@ -6,7 +6,7 @@ specification alone. It takes descriptors and a memory image and returns the mem
 command together with the completion record. Every arithmetic step goes through Berkeley SoftFloat
 (softfloatpy) with round-to-nearest-even, so expected results are bit-exact. The model runs every
 command of the specification in all four types. The set of opcodes present in the build is a
-parameter (default SPMV), and any other opcode completes as BAD_DESCRIPTOR.
+parameter (every opcode by default), and an opcode outside it completes as BAD_DESCRIPTOR.
 
 The model needs Python 3.11 with NumPy, SciPy, softfloatpy and ml-dtypes and nothing else.
 
@@ -30,10 +30,13 @@ Files
      - case builder: memory placement with guard bytes, host script, expected records and memory
    * - ``dv/model/gen_cases.py``
      - cases of this build (SPMV, queues and errors), the performance case and the test lists
-   * - ``dv/model/gen_future.py``
-     - SPGEMM and SYMBOLIC cases
+   * - ``dv/model/gen_spgemm.py``
+     - SPGEMM and SYMBOLIC cases, their memory-timing variants and the SPGEMM performance case
    * - ``dv/model/gen_commands.py``
-     - CONVERT, DOT, AXPY and SPMM cases, their SciPy checks and the CONVERT performance cases
+     - CONVERT, DOT, AXPY and SPMM cases, their SciPy checks, the descriptor check and partial-beat
+       output cases, and the CONVERT performance cases
+   * - ``dv/model/gen_cover.py``
+     - directed cases for cover points that the other cases leave unhit
    * - ``dv/model/irz_replay.py``
      - reads a case back, replays its script through the model and compares with ``expect.txt``
    * - ``dv/model/check_model.py``
@@ -47,13 +50,13 @@ Usage
    .venv/bin/python dv/model/check_model.py build/model/cases
    .venv/bin/python dv/model/gen_cases.py --out build/cases
    .venv/bin/python dv/model/gen_cases.py --out build/cases --perf
-   .venv/bin/python dv/model/gen_cases.py --out build/cases --future
    .venv/bin/python dv/model/gen_cases.py --out build/cases --lists dv/tests
    .venv/bin/python dv/model/irz_replay.py build/cases/spmv_fp32_37x45
 
 ``check_model.py`` prints one line per check and ends with ``PASS``. Cases of this build take about
 5 seconds and the performance case about 20 seconds more. ``--lists`` writes every case and
-regenerates ``dv/tests/top_tests.txt`` and ``dv/tests/future_cases.txt``. The three hand-computed
+regenerates the lines of ``dv/tests/top_tests.txt`` and ``dv/tests/perf_tests.txt`` that it makes,
+keeping the others. The three hand-computed
 directed cases are also committed under ``dv/tests/cases``.
 
 Model
@@ -80,10 +83,34 @@ Metadata errors
 The model collects every metadata error it can find and reports the first. Cases with malformed
 metadata are built so that exactly one error exists, and the generator asserts this.
 
-Errors injected on the bus are modelled by beat address. A command that must read a listed beat ends
-with READ_ERROR, and one that writes a listed beat ends with WRITE_ERROR. The beats a command must
-read are those of A's row pointers, column indices and values, the x beats of the element columns
-that stored blocks touch (clipped to k), and y when beta is not zero.
+Errors injected on the bus are modelled by beat address. Each command records the beats that it
+must read, as the interface specification lists them. A command that must read a listed beat ends
+with READ_ERROR, and one that writes a listed beat ends with WRITE_ERROR. A listed beat that the
+command may read but need not (another beat of a 256-byte granule that holds a byte of one of its
+operand arrays) gives two permitted outcomes: the result without the error, and READ_ERROR at that
+beat. The model returns the first as the command's outcome and the second beside it. Dense B of
+SPMM has no may-read beats.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Must-read beats in the model
+   * - SPMV
+     - A's row pointers, column indices and values, the x beats of the element columns that stored
+       blocks touch (clipped to k), and y when beta is not zero
+   * - SPMM
+     - A whole, the B rows that stored blocks reference (columns below n), and C when beta is not zero
+   * - SPGEMM
+     - A's row pointers and column indices, the B row pointer pairs, indices and values of every B row
+       that A references, and the A value blocks whose B row holds at least one block
+   * - SYMBOLIC
+     - as for SPGEMM without values
+   * - CONVERT, DOT, AXPY
+     - every operand array whole
+
+The descriptor check also bounds the operand arrays of each command, with the sizes of the interface
+specification, so an array that ends past 2^64 - 1 gives BAD_DESCRIPTOR like an output region does.
 
 Queues
 ~~~~~~
@@ -104,8 +131,8 @@ The model takes these readings where the specification leaves room:
   when block row 0 of B is referenced and the last entry only when the last block row is.
 * The descriptor check applies the count limits only to the fields that the command uses, so SPMV's
   beta never counts as a B nnzb. The leading dimensions of SPMM are checked against n only.
-* Alignment is checked only for the arrays that the command uses. SYMBOLIC ignores the type, so its
-  type field never makes an alignment test fail.
+* Alignment is checked only for the arrays that the command uses. SYMBOLIC ignores its type field,
+  so every value from 0 to 15 gives the same P, count and reads, and never fails a check.
 * Flags and the error address low bits are free for READ_ERROR and WRITE_ERROR records because the
   burst that carries an error beat can start anywhere in its 256-byte granule.
 * The DOT result field is not checked after an error status.
@@ -123,7 +150,12 @@ ordinary values, so a design that lets them through fails. Every output region, 
 included, has a beat of random guard bytes on each side plus the rest of its own last beat. These
 bytes are listed in ``mem.txt`` and checked unchanged in ``expect.txt``.
 
-Records are checked in full except where the outcome is free:
+A record with two permitted outcomes is written to ``expect.txt`` as a ``record`` line for the
+outcome without the error and a ``record_other`` line for READ_ERROR. The bytes of that command's
+output regions are written as ``mem`` lines that carry the queue and index of the record, and the
+testbench checks them only when the record matched its ``record`` line. A record with two outcomes
+must be the last of its queue in the case, because READ_ERROR halts the queue. Records are checked
+in full except where the outcome is free:
 
 .. list-table::
    :header-rows: 1
@@ -136,6 +168,8 @@ Records are checked in full except where the outcome is free:
      - flags
    * - issued before a reset
      - every field except sequence number, tag and opcode
+   * - READ_ERROR or WRITE_ERROR that more than one error beat can cause
+     - flags and the whole error address, because which error is reported is free
 
 Cases of this build
 ~~~~~~~~~~~~~~~~~~~
@@ -201,9 +235,9 @@ the element columns of at least one stored block. Each beat counts once. Beta is
 not read. The case expects at least 80% of four beats per cycle between ``perf_begin`` and
 ``perf_end``.
 
-Cases of the later commands
+Cases of the other commands
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The SPGEMM and SYMBOLIC cases of ``gen_future.py`` and the CONVERT, DOT, AXPY and SPMM cases of
-``gen_commands.py`` are generated with every opcode in the model's build and run in ``make test``.
-They are described in doc/verification.rst. ``dv/tests/future_cases.txt`` holds no case.
+The SPGEMM and SYMBOLIC cases of ``gen_spgemm.py``, the CONVERT, DOT, AXPY and SPMM cases of
+``gen_commands.py`` and the cover-point cases of ``gen_cover.py`` run in ``make test``. They are
+described in the verification document.

@@ -9,8 +9,9 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from irz_matrix import random_pattern, random_values, to_bcsr, to_bits, to_csr, to_numbers
 from irz_memory import Memory
-from irz_model import (ALL_OPCODES, AXPY, BAD_COLIDX, BAD_ROWPTR, CONVERT, DOT, FLAG_TO_CSR, OK,
-                       SPGEMM, SPMM, SPMV, SYMBOLIC, Descriptor, Engine, ceil4)
+from irz_model import (ALL_OPCODES, AXPY, BAD_COLIDX, BAD_DESCRIPTOR, BAD_ROWPTR, CONVERT, DOT,
+                       FLAG_TO_CSR, OK, READ_ERROR, SPGEMM, SPMM, SPMV, SYMBOLIC, Descriptor,
+                       Engine, ceil4)
 from irz_numeric import BF16, FP32, FP64, INT8, TYPE_NAMES, encode_scalar, in_numpy
 
 UNIT = {FP64: 2.0 ** -53, FP32: 2.0 ** -24, BF16: 2.0 ** -24}
@@ -371,6 +372,39 @@ def check_errors():
            and (BAD_ROWPTR, rowptr + 8 * 4) in outcome.errors)
 
 
+def check_reads():
+    # A row 0 holds blocks at k = 0, 1 and 2, and only B row 1 holds blocks
+    a = to_bcsr([0, 1, 2], [0, 4, 8], np.ones(3, dtype=np.float32).view(np.uint32), 4, 12, FP32)
+    b = to_bcsr([4, 5], [0, 3], np.ones(2, dtype=np.float32).view(np.uint32), 12, 4, FP32)
+    arena = Arena()
+    a_fields = arena.bcsr(a)
+    b_fields = arena.bcsr(b)
+    d = Descriptor(opcode=SPGEMM, dtype=FP32, m=4, k=12, n=4, a_rowptr=a_fields[0],
+                   a_colidx=a_fields[1], a_values=a_fields[2], a_nnz=a.nnzb, b_rowptr=b_fields[0],
+                   b_colidx=b_fields[1], b_values=b_fields[2], b_nnz=b.nnzb, c_rowptr=arena.zeros(16),
+                   c_colidx=arena.zeros(4), c_values=arena.zeros(64), cap=1)
+    must = Engine().run(d, arena.mem.copy(), bad_reads={d.a_values + 64})
+    report("spgemm A block with a B row must be read", must.status == READ_ERROR
+           and must.err_addr == d.a_values + 64 and must.other is None)
+    may = Engine().run(d, arena.mem.copy(), bad_reads={d.a_values + 128})
+    report("spgemm A block without a B row may be read", may.status == OK and may.count == 1
+           and may.other is not None and may.other.status == READ_ERROR
+           and may.other.err_addr == d.a_values + 128)
+    far = Engine().run(d, arena.mem.copy(), bad_reads={d.a_values + 4096})
+    report("beat outside the operand granules is never read", far.status == OK and far.other is None)
+    symbolic = Descriptor(**d.__dict__)
+    symbolic.opcode = SYMBOLIC
+    counts = set()
+    for type_field in (0, 1, 15):
+        symbolic.dtype = type_field
+        counts.add(Engine().run(symbolic, arena.mem.copy()).count)
+    report("symbolic ignores its type field", counts == {1})
+    past = Descriptor(**d.__dict__)
+    past.a_values = (1 << 64) - 128
+    report("operand past 2^64 - 1 is a bad descriptor",
+           Engine().run(past, arena.mem.copy()).status == BAD_DESCRIPTOR)
+
+
 def check_directed_cases():
     import gen_cases
     want = {"hand": [0x3F004002, 0x3F8020C5, 0x4C000002, 0xC0A00000],
@@ -402,11 +436,11 @@ def check_case_files(folder):
 def check_command_files(folder):
     # a replay of the written files through the model gives the records and memory expected;
     # cases that kill a running command do not replay
-    import gen_future
+    import gen_commands
     import irz_replay
     bad, count = [], 0
-    for group in gen_future.COMMAND_GROUPS:
-        for maker in gen_future.group_cases(group):
+    for group in gen_commands.COMMAND_GROUPS:
+        for maker in gen_commands.group_cases(group):
             case = maker()
             if not hasattr(case, "records") or "abort" in case.name:
                 continue
@@ -429,6 +463,7 @@ def main():
         check_vectors(rng, dtype, 257)
         check_convert(rng, dtype, 14, 19)
     check_errors()
+    check_reads()
     check_case_files(sys.argv[1] if len(sys.argv) > 1 else "build/model/cases")
     check_command_files(sys.argv[1] if len(sys.argv) > 1 else "build/model/cases")
     if failures:

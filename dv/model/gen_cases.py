@@ -764,15 +764,15 @@ def write_list(path, lines, names, kept_first=False):
         out.writelines(kept + lines if kept_first else lines + kept)
 
 
-def write_lists(folder, names, perf_names, future, variants):
+def write_lists(folder, names, perf_names, variants):
     import gen_cover
-    import gen_future
+    import gen_spgemm
     lines = []
     for seed, name in enumerate(names, 1):
         root = "dv/tests/cases" if name in DIRECTED else "build/cases"
         # performance targets are stated for a memory without ready stalls
         quiet = " +rd_stall=0 +wr_stall=0" if name.startswith("spmv_perf") else ""
-        quiet += gen_future.EXTRA_PLUSARGS.get(name, "")
+        quiet += gen_spgemm.EXTRA_PLUSARGS.get(name, "")
         quiet += " " + gen_cover.PLUSARGS[name] if name in gen_cover.PLUSARGS else ""
         lines.append("%s +case=%s/%s +seed=%d%s\n" % (name, root, name, seed, quiet))
     for seed, (name, case_name, plusargs) in enumerate(variants, len(names) + 1):
@@ -782,10 +782,6 @@ def write_lists(folder, names, perf_names, future, variants):
     lines = ["%s +case=build/cases/%s +seed=%d +rd_stall=0 +wr_stall=0\n" % (name, name, seed)
              for seed, name in enumerate(perf_names, 1)]
     write_list(os.path.join(folder, "perf_tests.txt"), lines, set(perf_names), kept_first=True)
-    with open(os.path.join(folder, "future_cases.txt"), "w") as out:
-        out.write("# not in this build: written by gen_cases.py --future, run once the unit lands\n")
-        for seed, name in enumerate(future, 1):
-            out.write("%s +case=build/cases/%s +seed=%d\n" % (name, name, seed))
 
 
 _SHARED = {}
@@ -807,49 +803,48 @@ def main():
     parser = argparse.ArgumentParser(description="write top-level cases")
     parser.add_argument("--out", default="build/cases")
     parser.add_argument("--perf", action="store_true", help="also write the performance cases")
-    parser.add_argument("--future", action="store_true",
-                        help="also write the cases of commands not in this build")
     parser.add_argument("--only", default=None, help="comma-separated case names")
     parser.add_argument("--lists", default=None,
-                        help="folder for top_tests.txt, perf_tests.txt and future_cases.txt "
+                        help="folder for top_tests.txt and perf_tests.txt "
                              "(implies every case)")
     args = parser.parse_args()
 
+    import gen_commands
     import gen_cover
-    import gen_future
+    import gen_spgemm
+    import gen_stream
     makers = list(spmv_cases()) + list(queue_cases())
     perf = []
     if args.perf or args.lists:
         makers.append(case_perf)
-        perf.append(gen_future.case_spgemm_perf)
-        perf += gen_future.command_perf_cases()
-    makers += list(gen_future.spgemm_cases())
-    makers += list(gen_future.landed_cases())
+        perf.append(gen_spgemm.case_spgemm_perf)
+        perf += list(gen_commands.perf_cases())
+        perf += gen_stream.stream_perf_cases()
+    makers += list(gen_spgemm.spgemm_cases())
+    makers += list(gen_commands.command_cases())
     makers += list(gen_cover.cover_cases())
-    future = []
-    if args.future or args.lists:
-        future = list(gen_future.future_cases())
+    makers += list(gen_stream.stream_cases())
     only = set(args.only.split(",")) if args.only else None
-    names, perf_names, future_names, written = [], [], [], 0
+    names, perf_names, written = [], [], 0
     start = time.time()
-    everything = makers + perf + future
+    everything = makers + perf
     # every case seeds its own generator, so the cases are made in parallel
     jobs = max(1, min(len(everything), int(os.environ.get("GEN_JOBS", os.cpu_count() or 1))))
     context = multiprocessing.get_context("fork")
     with context.Pool(jobs, initializer=_share, initargs=(everything, only, args.out)) as pool:
         made = pool.imap(_make, range(len(everything)), chunksize=1)
         for index, (name, was_written) in enumerate(made):
-            if index >= len(makers) + len(perf):
-                future_names.append(name)
-            elif index >= len(makers):
+            if index >= len(makers):
                 perf_names.append(name)
             else:
                 names.append(name)
             written += was_written
-    every = names + perf_names + future_names
+    every = names + perf_names
     assert len(set(every)) == len(every), "case names repeat"
     if args.lists:
-        write_lists(args.lists, names, perf_names, future_names, gen_future.SPGEMM_VARIANTS)
+        write_lists(args.lists, names, perf_names,
+                    gen_spgemm.SPGEMM_VARIANTS + gen_commands.COMMAND_VARIANTS +
+                    gen_spgemm.REVIEW_VARIANTS)
     print("%d cases in %s (%.1f s)" % (written, args.out, time.time() - start))
 
 

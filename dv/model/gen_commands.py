@@ -4,13 +4,15 @@ import os
 import numpy as np
 import scipy.sparse
 
-from gen_cases import TYPES, out_numpy, place_bcsr, random_matrix, scalars, single, y_initial
+from gen_cases import (TYPES, out_numpy, place_bcsr, place_vector, random_matrix, scalars, single,
+                       y_initial)
 from irz_case import FULL, Case
 from irz_matrix import Bcsr, random_pattern, random_values, to_bcsr, to_csr, to_numbers
 from irz_memory import BEAT
-from irz_model import (ABORTED, ALL_OPCODES, AXPY, BAD_COLIDX, BAD_ROWPTR, CONVERT, DOT,
-                       FLAG_TO_CSR, OK, OVERFLOW, READ_ERROR, SPMM, Descriptor, Engine, Outcome,
-                       ceil4, descriptor_faults)
+from irz_model import (ABORTED, ALL_OPCODES, AXPY, BAD_COLIDX, BAD_DESCRIPTOR, BAD_ROWPTR,
+                       CONVERT, DOT, FLAG_TO_CSR, OK, OVERFLOW, READ_ERROR, SPGEMM, SPMM, SPMV,
+                       SYMBOLIC, Descriptor, Engine, Outcome, ceil4, descriptor_faults,
+                       operand_arrays, output_regions)
 from irz_numeric import (BF16, FP32, FP64, INT8, MASK32, TYPE_NAMES, encode_scalar, in_bytes,
                          in_numpy, out_bytes)
 
@@ -1190,6 +1192,342 @@ def spmm_cases():
     yield lambda: case_spmm(FP32, 3, 5, 16390, 16390, 16391, 2894, density=0.6, label="_panels")
     yield lambda: case_spmm(FP64, 2, 3, 9000, 9001, 9002, 2895, density=0.8, label="_panels")
     yield lambda: case_spmm_example(2896)
+
+
+# first cases of each command
+
+def case_convert_basic_to_bcsr(dtype, m, k, seed, cap_short=False):
+    suffix = "_overflow" if cap_short else ""
+    case = command_case("convert_csr_bcsr4_%s_%dx%d%s" % (TYPE_NAMES[dtype], m, k, suffix), seed)
+    rng = case.rng
+    rows, cols, raw = random_pattern(rng, m, k, 0.15, dtype)
+    raw[::5] = 0
+    csr = to_csr(rows, cols, raw, m, k, dtype)
+    e = in_bytes(dtype)
+    blocks = to_bcsr(rows, cols, raw, m, k, dtype).nnzb
+    cap = blocks // 2 if cap_short else blocks + 3
+    desc = Descriptor(opcode=CONVERT, dtype=dtype, m=m, k=k, a_nnz=csr.nnz, cap=cap)
+    desc.a_rowptr = case.place(csr.rowptr.astype("<u8").tobytes())
+    desc.a_colidx = case.place(csr.colidx.astype("<u4").tobytes())
+    desc.a_values = case.place(csr.values.tobytes())
+    desc.c_rowptr = case.output(8 * (ceil4(m) + 1))
+    desc.c_colidx = case.output(4 * cap, align=4)
+    desc.c_values = case.output(16 * e * cap)
+    return single(case, desc)
+
+
+def case_convert_basic_to_csr(dtype, m, k, seed, cap_short=False):
+    suffix = "_overflow" if cap_short else ""
+    case = command_case("convert_bcsr4_csr_%s_%dx%d%s" % (TYPE_NAMES[dtype], m, k, suffix), seed)
+    rng = case.rng
+    matrix = random_matrix(case, dtype, m, k, 0.2)
+    values = matrix.values.reshape(-1, 16)
+    negative_zero = {FP64: 1 << 63, FP32: 1 << 31, BF16: 1 << 15, INT8: 0}[dtype]
+    nan = {FP64: 0x7FF8000000000001, FP32: 0x7FC00001, BF16: 0x7FC1, INT8: -1}[dtype]
+    if len(values):
+        values[0, 0] = negative_zero
+        values[-1, 5] = nan
+    e = in_bytes(dtype)
+    full = sum(1 for p in range(matrix.nnzb) for _ in range(16)) + 16
+    cap = 7 if cap_short else full
+    desc = Descriptor(opcode=CONVERT, dtype=dtype, flags=FLAG_TO_CSR, m=m, k=k, cap=cap)
+    desc.a_rowptr, desc.a_colidx, desc.a_values = place_bcsr(case, matrix)
+    desc.a_nnz = matrix.nnzb
+    desc.c_rowptr = case.output(8 * (m + 1))
+    desc.c_colidx = case.output(4 * cap, align=4)
+    desc.c_values = case.output(e * cap, align=max(e, 1))
+    return single(case, desc)
+
+
+
+def basic_vector_values(rng, dtype, length, special):
+    raw = random_values(rng, dtype, length)
+    if special and dtype != INT8 and length > 4:
+        picks = {FP64: [0x7FF0000000000000, 0x0000000000000001, 0x8000000000000000],
+                 FP32: [0x7F800000, 0x00000001, 0x80000000],
+                 BF16: [0x7F80, 0x0001, 0x8000]}[dtype]
+        raw[1:4] = picks
+    return raw
+
+
+def case_dot_basic(dtype, length, seed, same_array=False, special=False):
+    label = "_same" if same_array else ("_special" if special else "")
+    case = command_case("dot_%s_%d%s" % (TYPE_NAMES[dtype], length, label), seed)
+    x = place_vector(case, dtype, basic_vector_values(case.rng, dtype, length, special))
+    y = x if same_array else place_vector(case, dtype, basic_vector_values(case.rng, dtype, length, special))
+    desc = Descriptor(opcode=DOT, dtype=dtype, m=length).set(x=x, dot_y=y)
+    desc.result = case.output(8, align=8)
+    return single(case, desc)
+
+
+def case_axpy_basic(dtype, length, seed, special=False):
+    case = command_case("axpy_%s_%d%s" % (TYPE_NAMES[dtype], length, "_special" if special else ""), seed)
+    x = place_vector(case, dtype, basic_vector_values(case.rng, dtype, length, special))
+    y = case.output(length * out_bytes(dtype), y_initial(case, dtype, length, "random"))
+    alpha = encode_scalar(dtype, -7 if dtype == INT8 else -0.375)
+    desc = Descriptor(opcode=AXPY, dtype=dtype, m=length).set(x=x, y=y, alpha=alpha)
+    return single(case, desc)
+
+
+def case_spmm_basic(dtype, m, k, ncols, ldc, seed, beta_zero=False):
+    case = command_case("spmm_%s_%dx%d_n%d_ldc%d%s" % (TYPE_NAMES[dtype], m, k, ncols, ldc,
+                                                    "_beta0" if beta_zero else ""), seed)
+    matrix = random_matrix(case, dtype, m, k, 0.3)
+    ldb = ncols + 3
+    dense_b = place_vector(case, dtype, random_values(case.rng, dtype, k * ldb))
+    o = out_bytes(dtype)
+    size = ((m - 1) * ldc + ncols) * o
+    c_init = y_initial(case, dtype, (m - 1) * ldc + ncols, "nan" if beta_zero else "random")
+    dense_c = case.output(size, c_init)
+    alpha, beta = scalars(dtype, *((3, 0 if beta_zero else -2) if dtype == INT8
+                                   else (0.5, 0.0 if beta_zero else 1.5)))
+    desc = Descriptor(opcode=SPMM, dtype=dtype, m=m, k=k, n=ncols, ldb=ldb, ldc=ldc)
+    desc.a_rowptr, desc.a_colidx, desc.a_values = place_bcsr(case, matrix)
+    desc.a_nnz = matrix.nnzb
+    desc.set(dense_b=dense_b, dense_c=dense_c, alpha=alpha, beta=beta)
+    return single(case, desc)
+
+
+COMMAND_GROUPS = {"convert": {CONVERT}, "vector": {DOT, AXPY}, "spmm": {SPMM}}
+
+
+def first_cases(group):
+    for dtype in TYPES:
+        if group == "convert":
+            yield lambda dtype=dtype: case_convert_basic_to_bcsr(dtype, 23, 19, 1200 + dtype)
+            yield lambda dtype=dtype: case_convert_basic_to_csr(dtype, 23, 19, 1210 + dtype)
+        elif group == "vector":
+            yield lambda dtype=dtype: case_dot_basic(dtype, 1000, 1300 + dtype)
+            yield lambda dtype=dtype: case_dot_basic(dtype, 5, 1310 + dtype, same_array=True)
+            yield lambda dtype=dtype: case_dot_basic(dtype, 1, 1320 + dtype)
+            yield lambda dtype=dtype: case_axpy_basic(dtype, 1000, 1400 + dtype)
+            yield lambda dtype=dtype: case_axpy_basic(dtype, 5, 1410 + dtype)
+        else:
+            yield lambda dtype=dtype: case_spmm_basic(dtype, 9, 13, 130, 130, 1500 + dtype)
+            yield lambda dtype=dtype: case_spmm_basic(dtype, 9, 13, 130, 137, 1510 + dtype)
+    if group == "convert":
+        yield lambda: case_convert_basic_to_bcsr(FP32, 30, 30, 1220, cap_short=True)
+        yield lambda: case_convert_basic_to_csr(BF16, 30, 30, 1221, cap_short=True)
+    elif group == "vector":
+        yield lambda: case_dot_basic(FP32, 64, 1330, special=True)
+        yield lambda: case_axpy_basic(FP64, 64, 1430, special=True)
+    else:
+        yield lambda: case_spmm_basic(FP32, 6, 7, 130, 131, 1520, beta_zero=True)
+
+
+def group_cases(group):
+    yield from first_cases(group)
+    yield from {"convert": convert_cases, "vector": vector_cases, "spmm": spmm_cases}[group]()
+
+
+def command_cases():
+    for group in COMMAND_GROUPS:
+        yield from group_cases(group)
+    yield from check_cases()
+
+
+# output regions that end inside a beat, and the extent checks of the descriptor
+
+def partial_spmv(case, dtype, m, phase, k=11):
+    matrix = random_matrix(case, dtype, m, k, 0.4)
+    a_rowptr, a_colidx, a_values = place_bcsr(case, matrix)
+    x = place_vector(case, dtype, random_values(case.rng, dtype, matrix.k))
+    y = output_at(case, m * out_bytes(dtype), y_initial(case, dtype, m, "random"), phase=phase)
+    return Descriptor(opcode=SPMV, dtype=dtype, m=m, k=matrix.k, a_rowptr=a_rowptr,
+                      a_colidx=a_colidx, a_values=a_values, a_nnz=matrix.nnzb).set(
+        x=x, y=y, alpha=scalars(dtype, 3 if dtype == INT8 else 1.5, 0)[0], beta=0)
+
+
+def partial_gemm(case, opcode, phase):
+    import gen_spgemm
+    a = random_matrix(case, FP32, 9, 13, 0.4)
+    b = random_matrix(case, FP32, 13, 10, 0.4)
+    d = gen_spgemm.spgemm_inputs(case, a, b, opcode)
+    d.c_rowptr = output_at(case, 8 * (ceil4(d.m) + 1), phase=phase)
+    if opcode == SPGEMM:
+        d.cap = gen_spgemm.structural_count(a, b)
+        d.c_colidx = output_at(case, 4 * d.cap, phase=phase)
+        d.c_values = output_at(case, 64 * d.cap, phase=phase)
+    return d
+
+
+def case_write_region_partial_beats():
+    # each output starts at the first or last beat of a 256-byte granule and ends inside a beat,
+    # where a burst padded to the granule would carry beats without strobes
+    case = command_case("write_region_partial_beats", 2950)
+    descs = [partial_spmv(case, FP32, 5, 0), partial_spmv(case, FP64, 9, 0),
+             partial_spmv(case, BF16, 21, 3), partial_spmv(case, INT8, 37, 2),
+             partial_gemm(case, SPGEMM, 0), partial_gemm(case, SYMBOLIC, 3)]
+    x = place_at(case, raw_bytes(FP32, random_values(case.rng, FP32, 37)))
+    y = output_at(case, 37 * 4, raw_bytes(FP32, old_y(case, FP32, 37), "out"), phase=1)
+    descs.append(Descriptor(opcode=AXPY, dtype=FP32, m=37).set(x=x, y=y, alpha=default_alpha(FP32)))
+    dot = Descriptor(opcode=DOT, dtype=FP64, m=3).set(
+        x=place_at(case, raw_bytes(FP64, random_values(case.rng, FP64, 3))),
+        dot_y=place_at(case, raw_bytes(FP64, random_values(case.rng, FP64, 3))))
+    dot.result = output_at(case, 8, phase=0)
+    descs.append(dot)
+    matrix = random_matrix(case, FP32, 7, 6, 0.5)
+    to_csr_desc_ = Descriptor(opcode=CONVERT, dtype=FP32, flags=FLAG_TO_CSR, m=7, k=6,
+                              a_nnz=matrix.nnzb, cap=13)
+    to_csr_desc_.a_rowptr, to_csr_desc_.a_colidx, to_csr_desc_.a_values = place_bcsr(case, matrix)
+    to_csr_desc_.c_rowptr = output_at(case, 8 * 8, phase=3)
+    to_csr_desc_.c_colidx = output_at(case, 4 * 13, phase=0)
+    to_csr_desc_.c_values = output_at(case, 4 * 13, phase=0)
+    descs.append(to_csr_desc_)
+    q = 6
+    case.cpl(q, 16)
+    case.enable(q)
+    for index, desc in enumerate(descs):
+        desc.tag = 0x2950 + index
+        case.post(q, desc)
+        case.settle()
+        case.wait_records(q)
+    case.wait_idle()
+    case.total(q)
+    expect_ok(case, (OK, OVERFLOW), q)
+    return case
+
+
+EXTENT_FIELDS = {
+    SPMV: ["a_rowptr", "a_colidx", "a_values", "x", "y"],
+    SPMM: ["a_rowptr", "a_colidx", "a_values", "dense_b", "dense_c"],
+    SPGEMM: ["a_rowptr", "a_colidx", "a_values", "b_rowptr", "b_colidx", "b_values", "c_rowptr",
+             "c_colidx", "c_values"],
+    SYMBOLIC: ["a_rowptr", "a_colidx", "b_rowptr", "b_colidx", "p"],
+    CONVERT: ["a_rowptr", "a_colidx", "a_values", "c_rowptr", "c_colidx", "c_values"],
+    DOT: ["x", "dot_y", "result"],
+    AXPY: ["x", "y"],
+}
+
+EXTENT_NAMES = {SPMV: "spmv", SPMM: "spmm", SPGEMM: "spgemm", SYMBOLIC: "symbolic", DOT: "dot",
+                AXPY: "axpy"}
+
+
+def extent_base(size, align):
+    """The lowest aligned base whose array still reaches past 2^64 - 1, or None when an aligned
+    array of this size always fits (the DOT result)."""
+    base = -(-((1 << 64) - size + 1) // align) * align
+    return base if base < 1 << 64 else None
+
+
+def extent_descriptor(case, opcode, to_csr):
+    import gen_spgemm
+    dtype = FP32
+    if opcode in (SPMV, SPMM):
+        matrix = random_matrix(case, dtype, 24, 20, 0.4)
+        alpha, beta = scalars(dtype, 1.5, -0.5)
+        if opcode == SPMM:
+            return spmm_desc(case, matrix, 10, 12, 11, alpha, beta)
+        d = partial_spmv(case, dtype, 24, 0, k=20)
+        return d.set(beta=beta)
+    if opcode in (SPGEMM, SYMBOLIC):
+        return partial_gemm(case, opcode, 1)
+    if opcode == CONVERT:
+        if to_csr:
+            matrix = random_matrix(case, dtype, 23, 19, 0.3)
+            return to_csr_desc(case, matrix, 40)
+        csr, _ = csr_matrix(case.rng, dtype, 23, 19, 0.2)
+        return to_bcsr_desc(case, csr, bcsr_blocks(csr) + 3)
+    raw = random_values(case.rng, dtype, 40)
+    return vector_desc(case, opcode, dtype, raw, raw if opcode == DOT else old_y(case, dtype, 40),
+                       alpha=default_alpha(dtype))
+
+
+def field_alignment(opcode, to_csr, field_name):
+    if field_name in ("a_rowptr", "b_rowptr", "c_rowptr", "p", "result"):
+        return 8
+    if field_name in ("a_colidx", "b_colidx", "c_colidx"):
+        return 4
+    csr_values = (field_name == "a_values" and not to_csr) or (field_name == "c_values" and to_csr)
+    if opcode == CONVERT and csr_values:
+        return 4
+    return 64
+
+
+DIMENSIONS = {SPMV: "mk", SPMM: "mkn", SPGEMM: "mkn", SYMBOLIC: "mkn", CONVERT: "mk", DOT: "m",
+              AXPY: "m"}
+COUNTS = {SPMV: ["a_nnz"], SPMM: ["a_nnz"], SPGEMM: ["a_nnz", "b_nnz", "cap"],
+          SYMBOLIC: ["a_nnz", "b_nnz"], CONVERT: ["a_nnz", "cap"], DOT: [], AXPY: []}
+
+
+def descriptor_variants(good, opcode, to_csr):
+    """(label, fields, fault) for every bound of the descriptor check, one fault each."""
+    variants = []
+    if opcode != SYMBOLIC:
+        variants.append(("type 4", {"dtype": 4}, "type"))
+    for name in DIMENSIONS[opcode]:
+        variants.append(("%s 0" % name, {name: 0}, "dim_" + name))
+        fields = {name: (1 << 31) + 1}
+        if opcode == SPMM and name == "n":
+            fields.update(ldb=(1 << 31) + 1, ldc=(1 << 31) + 1)
+        variants.append(("%s 2^31 + 1" % name, fields, "dim_" + name))
+    if opcode == SPMM:
+        variants.append(("ldb n - 1", {"ldb": good.n - 1}, "leading_dimension"))
+        variants.append(("ldc n - 1", {"ldc": good.n - 1}, "leading_dimension"))
+    for name in COUNTS[opcode]:
+        variants.append(("%s 2^32 + 1" % name, {name: (1 << 32) + 1}, "count_" + name))
+    for name in EXTENT_FIELDS[opcode]:
+        shift = field_alignment(opcode, to_csr, name) // 2
+        variants.append(("%s misaligned" % name, {name: getattr(good, name) + shift}, "alignment"))
+
+    # each array or region alone moved to the lowest aligned base that ends past 2^64 - 1
+    sizes = dict(zip(EXTENT_FIELDS[opcode], operand_arrays(good) + output_regions(good)))
+    if opcode in (SPMV, SPMM, AXPY):
+        # y and dense C are read and written, so they are named once
+        sizes = dict(zip(EXTENT_FIELDS[opcode], operand_arrays(good)))
+    for name in EXTENT_FIELDS[opcode]:
+        size = sizes[name][1]
+        base = extent_base(size, max(8, field_alignment(opcode, to_csr, name)))
+        if base is None:
+            continue
+        variants.append(("%s ends past 2^64 - 1" % name, {name: base}, None))
+    return variants
+
+
+def case_descriptor_check(opcode, to_csr=False):
+    # every bound of the descriptor check, each met alone, with no data access before the record
+    name = EXTENT_NAMES.get(opcode, "convert_bcsr4_csr" if to_csr else "convert_csr_bcsr4")
+    case = command_case("descriptor_check_%s" % name, 2960 + opcode + 8 * to_csr)
+    good = extent_descriptor(case, opcode, to_csr)
+    assert not descriptor_faults(good)
+    q = 11
+    case.cpl(q, 16)
+    case.enable(q)
+    for index, (label, fields, fault) in enumerate(descriptor_variants(good, opcode, to_csr)):
+        desc = Descriptor(**good.__dict__)
+        desc.set(**fields)
+        desc.tag = 0x2960 + index
+        faults = descriptor_faults(desc)
+        if fault is None:
+            assert faults in (["operand"], ["region"], ["operand", "region"]), (label, faults)
+        else:
+            assert faults == [fault], (label, faults)
+        case.comment(label)
+        case.line("no_access_begin")
+        case.post(q, desc)
+        case.settle()
+        case.wait_records(q)
+        case.line("no_access_end")
+        case.resume(q)
+    case.comment("the same descriptor with every field in range runs")
+    good.tag = 0x29FF
+    case.post(q, good)
+    case.settle()
+    case.wait_records(q)
+    case.wait_idle()
+    case.total(q)
+    statuses = [w[1] >> 16 & 0xF for w, _ in case.records[q]]
+    assert statuses[:-1] == [BAD_DESCRIPTOR] * (len(statuses) - 1), statuses
+    assert statuses[-1] in (OK, OVERFLOW), statuses
+    return case
+
+
+def check_cases():
+    yield case_write_region_partial_beats
+    for opcode in (SPMV, SPMM, SPGEMM, SYMBOLIC, DOT, AXPY):
+        yield lambda opcode=opcode: case_descriptor_check(opcode)
+    yield lambda: case_descriptor_check(CONVERT)
+    yield lambda: case_descriptor_check(CONVERT, to_csr=True)
 
 
 # the same cases again under other memory timing

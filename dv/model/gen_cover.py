@@ -26,6 +26,7 @@ PLUSARGS = {
     "queue_abort_record_in_flight": "+wr_latency=20000 +wr_jitter=0",
     "queue_reset_record_in_flight": "+wr_latency=20000 +wr_jitter=0",
     "spmv_big_fp32_slow_memory": "+rd_latency=3000 +rd_jitter=0",
+    "queue_reset_data_write_in_flight": "+wr_latency=20000 +wr_jitter=0",
 }
 LARGE_RING = 0x0000_4000_0000_0000
 
@@ -337,6 +338,64 @@ def case_big_spmv_slow_memory():
     return single(case, big_spmv(case, 0x2C00), q=0)
 
 
+def case_reset_data_write_in_flight():
+    # B responses take 20,000 cycles, so the reset lands while y's bursts wait for theirs
+    case = Case("queue_reset_data_write_in_flight", 2015)
+    q, after = 3, 4
+    case.cpl(q, 16)
+    case.enable(q)
+    victim = small_spmv(case, FP32, 0x2D00, m=200, k=24)
+    case.post(q, victim)
+    case.line("delay 5000")
+    case.line("reset 10")
+    case.queues.queues[q].pending = []
+    case.undefined.append((victim.y, victim.m * out_bytes(victim.dtype)))
+    case.apb_read(0x0000, 0x495A0100)
+    case.cpl(after, 16)
+    case.enable(after)
+    case.post(after, small_spmv(case, BF16, 0x2D01))
+    case.settle()
+    case.wait_records(after)
+    case.wait_idle()
+    case.total(q)
+    case.total(after)
+    return case
+
+
+def case_weight_change_pending():
+    # the queue is disabled while its weight changes, so its descriptors stay pending
+    case = Case("queue_weight_change_pending", 2016)
+    q, other = 2, 12
+    case.cpl(q, 16)
+    case.cpl(other, 16)
+    for index in range(3):
+        case.post(q, small_spmv(case, TYPES[index], 0x2E00 + index))
+    case.weight(q, 4)
+    case.enable(other)
+    case.post(other, small_spmv(case, FP32, 0x2E10))
+    case.weight(other, 9)
+    case.enable(q)
+    case.settle()
+    case.wait_records(q)
+    case.wait_records(other)
+    case.wait_idle()
+    case.total(q)
+    case.total(other)
+    return case
+
+
+def case_write_error_port0():
+    # y spans two granules, and the failing beat lies in the one that write port 0 serves
+    case = Case("spmv_write_error_port0_fp32", 2017)
+    matrix = random_matrix(case, FP32, 160, 12, 0.4)
+    desc = spmv_desc(case, matrix)
+    beats = range(desc.y & ~(BEAT - 1), desc.y + 160 * 4, BEAT)
+    bad = next(beat for beat in beats if not beat >> 8 & 1 and beat >= desc.y)
+    case.bad_writes.add(bad)
+    case.line("wr_err %x" % bad)
+    return single(case, desc)
+
+
 def cover_cases():
     yield case_global_reset_values
     yield case_abort_halted_resume
@@ -352,3 +411,6 @@ def cover_cases():
     yield case_spmm_bad_leading_dimension
     yield case_cpl_ring_65536
     yield case_big_spmv_slow_memory
+    yield case_reset_data_write_in_flight
+    yield case_weight_change_pending
+    yield case_write_error_port0

@@ -45,6 +45,7 @@ class Case:
         self.script = []
         self.records = {}
         self.record_masks = {}
+        self.others = {}
         self.totals = {}
         self.checked = set()
         self.undefined = []
@@ -149,17 +150,32 @@ class Case:
         for done in self.queues.run(self.bad_reads, self.bad_writes):
             self.expect(done)
 
+    @staticmethod
+    def record_masks_of(outcome):
+        masks = [FULL] * 8
+        if outcome.status in UNDEFINED_OUTPUT:
+            masks[1] &= ~(3 << 24)
+        if outcome.status in (READ_ERROR, WRITE_ERROR, BOUNDS):
+            masks[6] &= ~0xC0
+            if len(outcome.errors) > 1:
+                masks[6] = masks[7] = 0
+        return masks
+
     def expect(self, done, masks=None):
         status = done.outcome.status
         if masks is None:
-            masks = [FULL] * 8
-            if status in UNDEFINED_OUTPUT:
-                masks[1] &= ~(3 << 24)
-            if status in (READ_ERROR, WRITE_ERROR, BOUNDS):
-                masks[6] &= ~0xC0
+            masks = self.record_masks_of(done.outcome)
         if status in UNDEFINED_OUTPUT:
             self.undefined += output_regions(done.desc)
-        self.records.setdefault(done.queue, []).append((done.words, masks))
+        index = len(self.records.setdefault(done.queue, []))
+        self.records[done.queue].append((done.words, masks))
+
+        # the second permitted outcome leaves the output regions undefined
+        other = done.outcome.other
+        if other is not None:
+            words = other.record_words(done.seq, done.desc.tag, done.desc.opcode, done.phase)
+            self.others[(done.queue, index)] = (words, self.record_masks_of(other),
+                                                output_regions(done.desc))
 
     def kill_running(self, q):
         state = self.queues.queues[q]
@@ -201,8 +217,16 @@ class Case:
                 for index, (words, masks) in enumerate(self.records[q]):
                     out.write("record %x %d %s %s\n" % (q, index, " ".join("%08x" % w for w in words),
                                                         " ".join("%08x" % m for m in masks)))
-            for addr, data, mask in self.expected_beats():
-                out.write("mem %x %s %016x\n" % (addr, bytes(reversed(data)).hex(), mask))
+                    if (q, index) in self.others:
+                        assert index == len(self.records[q]) - 1, \
+                            "%s: a record with two outcomes must be the last of its queue" % self.name
+                        words, masks, _ = self.others[(q, index)]
+                        out.write("record_other %x %d %s %s\n" % (
+                            q, index, " ".join("%08x" % w for w in words),
+                            " ".join("%08x" % m for m in masks)))
+            for addr, data, mask, record in self.expected_beats():
+                suffix = "" if record is None else " %x %d" % record
+                out.write("mem %x %s %016x%s\n" % (addr, bytes(reversed(data)).hex(), mask, suffix))
             for q in sorted(self.totals):
                 out.write("records_total %x %d\n" % (q, self.totals[q]))
         return path
@@ -216,16 +240,30 @@ class Case:
                     assert any(base <= addr < base + size for base, size in self.regions), \
                         "%s: model wrote %x outside its regions" % (self.name, addr)
 
-    def expected_beats(self):
-        self.check_guards()
-        free = {}
-        for base, size in self.undefined:
+    def region_masks(self, regions):
+        masks = {}
+        for base, size in regions:
             for beat in beats_of(base, size):
                 if beat in self.checked:
                     lo = max(base, beat) - beat
                     hi = min(base + size, beat + BEAT) - beat
-                    free[beat] = free.get(beat, 0) | (((1 << (hi - lo)) - 1) << lo)
+                    masks[beat] = masks.get(beat, 0) | (((1 << (hi - lo)) - 1) << lo)
+        return masks
+
+    def expected_beats(self):
+        """(beat, data, mask, record): record names the (queue, index) whose first outcome the
+        bytes depend on, or None."""
+        self.check_guards()
+        free = self.region_masks(self.undefined)
+        conditional = {}
+        for record, (_, _, regions) in self.others.items():
+            for beat, mask in self.region_masks(regions).items():
+                conditional[beat] = (record, mask)
         for beat in sorted(self.checked):
             mask = ((1 << BEAT) - 1) & ~free.get(beat, 0)
-            if mask:
-                yield beat, self.model.read(beat, BEAT), mask
+            record, optional = conditional.get(beat, (None, 0))
+            data = self.model.read(beat, BEAT)
+            if mask & ~optional:
+                yield beat, data, mask & ~optional, None
+            if mask & optional:
+                yield beat, data, mask & optional, record

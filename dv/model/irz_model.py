@@ -32,6 +32,7 @@ FLAG_TO_CSR = 2
 DIM_LIMIT = 1 << 31
 COUNT_LIMIT = 1 << 32
 ADDR_TOP = (1 << 64) - 1
+GRANULE = 256
 
 WIDE_FIELDS = ("a_rowptr", "a_colidx", "a_values", "a_nnz", "b_rowptr", "b_colidx",
                "b_values", "b_nnz", "c_rowptr", "c_colidx", "c_values", "cap")
@@ -107,6 +108,7 @@ class Outcome:
     invalid: bool = False
     overflow: bool = False
     errors: list = field(default_factory=list)
+    other: object = None
 
     def record_words(self, seq, tag, opcode, phase):
         word1 = ((tag & 0xFFFF) | (self.status << 16) | ((opcode & 0xF) << 20)
@@ -150,6 +152,53 @@ def output_regions(d):
     if d.opcode == DOT:
         return [(d.result, 8)]
     return []
+
+
+def beta_is_zero(d):
+    if d.dtype == FP64:
+        return d.beta & ~(1 << 63) == 0
+    if d.dtype == INT8:
+        return d.beta & MASK32 == 0
+    return d.beta & 0x7FFFFFFF == 0
+
+
+def operand_arrays(d):
+    """(base, bytes) of every array the command reads, as the descriptor declares it."""
+    mb, kb = ceil4(d.m), ceil4(d.k)
+    e = in_bytes(d.dtype) if d.dtype <= 3 else 1
+    o = out_bytes(d.dtype) if d.dtype <= 3 else 8
+    bcsr_a = [(d.a_rowptr, 8 * (mb + 1)), (d.a_colidx, 4 * d.a_nnz),
+              (d.a_values, 16 * e * d.a_nnz)]
+    if d.opcode == SPMV:
+        return bcsr_a + [(d.x, e * d.k)] + ([] if beta_is_zero(d) else [(d.y, o * d.m)])
+    if d.opcode == SPMM:
+        dense_c = [] if beta_is_zero(d) else [(d.dense_c, ((d.m - 1) * d.ldc + d.n) * o)]
+        return bcsr_a + [(d.dense_b, ((d.k - 1) * d.ldb + d.n) * e)] + dense_c
+    if d.opcode == SPGEMM:
+        return bcsr_a + [(d.b_rowptr, 8 * (kb + 1)), (d.b_colidx, 4 * d.b_nnz),
+                         (d.b_values, 16 * e * d.b_nnz)]
+    if d.opcode == SYMBOLIC:
+        return bcsr_a[:2] + [(d.b_rowptr, 8 * (kb + 1)), (d.b_colidx, 4 * d.b_nnz)]
+    if d.opcode == CONVERT:
+        if d.flags & FLAG_TO_CSR:
+            return bcsr_a
+        return [(d.a_rowptr, 8 * (d.m + 1)), (d.a_colidx, 4 * d.a_nnz), (d.a_values, e * d.a_nnz)]
+    if d.opcode == DOT:
+        return [(d.x, e * d.m), (d.dot_y, e * d.m)]
+    if d.opcode == AXPY:
+        return [(d.x, e * d.m), (d.y, o * d.m)]
+    return []
+
+
+def may_read(d, beat):
+    """A beat in a 256-byte granule that holds a byte of an operand array may be read."""
+    granule = beat & ~(GRANULE - 1)
+    arrays = operand_arrays(d)
+    if d.opcode == SPMM:
+        # dense B is read only where it must be
+        arrays = arrays[:3] + arrays[4:]
+    return any(size > 0 and granule < base + size and base < granule + GRANULE
+               for base, size in arrays)
 
 
 def _alignments(d):
@@ -200,6 +249,9 @@ def descriptor_faults(d, build=DEFAULT_BUILD):
         faults.append("alignment")
     if faults:
         return faults
+    for base, size in operand_arrays(d):
+        if size > 0 and base + size - 1 > ADDR_TOP:
+            faults.append("operand")
     for base, size in output_regions(d):
         if size > 0 and base + size - 1 > ADDR_TOP:
             faults.append("region")
@@ -308,6 +360,12 @@ class Engine:
         if faults:
             return Outcome(status=READ_ERROR, err_addr=faults[0],
                            errors=[(READ_ERROR, a) for a in faults])
+
+        # an error on a beat the command may read, but need not, allows either outcome
+        optional = sorted(beat for beat in self.bad_reads - self.reads if may_read(d, beat))
+        if optional:
+            outcome.other = Outcome(status=READ_ERROR, err_addr=optional[0],
+                                    errors=[(READ_ERROR, a) for a in optional])
         faults = sorted(set(staging.beats) & self.bad_writes)
         if faults:
             return Outcome(status=WRITE_ERROR, err_addr=faults[0],
@@ -456,7 +514,10 @@ class Engine:
         self.reads.update(beats_of(a.rowptr_addr, 8 * (mb + 1)))
         self.reads.update(beats_of(a.colidx_addr, 4 * a.nnz))
         if with_values:
-            self.reads.update(beats_of(a.values_addr, 16 * e * a.nnz))
+            for p in range(a.nnz):
+                kblock = a.colidx[p]
+                if b.rowptr[kblock + 1] > b.rowptr[kblock]:
+                    self.reads.update(beats_of(a.values_addr + 16 * e * p, 16 * e))
         return a, b
 
     def _structure(self, a, b, mb):

@@ -50,7 +50,7 @@ module irz_tb;
   assign active = !guard;
 
   irz_spgemm_top #(
-      .Cfg(IrzDefaultCfg),
+      .Cfg(`ifdef IRZ_TEST_CFG IrzTestCfg `else IrzDefaultCfg `endif),
       .apb_req_t(apb_req_t),
       .apb_rsp_t(apb_rsp_t),
       .rd_req_t(axi_rd_req_t),
@@ -110,6 +110,17 @@ module irz_tb;
   irz_tb_csr_check #(
       .NumWr(NumWr)
   ) csr_check (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .apb_req_i(apb_req),
+      .apb_rsp_i(apb_rsp),
+      .wr_req_i(wr_req),
+      .wr_rsp_i(wr_rsp)
+  );
+
+  irz_tb_region_check #(
+      .NumWr(NumWr)
+  ) region_check (
       .clk_i(clk),
       .rst_ni(rst_n),
       .apb_req_i(apb_req),

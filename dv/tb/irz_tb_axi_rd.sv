@@ -69,6 +69,8 @@ module irz_tb_axi_rd #(
         burst.beat = 0;
         burst.due = cycle + longint'(rd_latency) + longint'(rng.below(rd_jitter + 1));
         bursts.push_back(burst);
+        rd_requests[Port]++;
+        if (bursts.size() > rd_ids_peak[Port]) rd_ids_peak[Port] = bursts.size();
       end
 
       // data handshake

@@ -85,6 +85,7 @@ module irz_tb_axi_wr #(
                "wr port %0d: record burst at %h has %0d beats", Port, burst.addr, burst.len + 1));
         end
         if (burst.record && burst.resp != AxiRespOkay) record_error_seen[burst.addr] = 1'b1;
+        if (!burst.record) wr_requests[Port]++;
         writes.push_back(burst);
       end
 

@@ -53,7 +53,6 @@ module irz_tb_cover #(
     logic status_bad_descriptor;
     logic status_read_error;
     logic status_write_error;
-    logic status_bounds;
     logic status_bad_rowptr;
     logic status_bad_colidx;
     logic status_overflow;
@@ -175,7 +174,6 @@ module irz_tb_cover #(
   logic [NumRd-1:0] rd_slverr;
   logic [NumRd-1:0] rd_decerr;
   logic [NumWr-1:0] wr_b_held;
-  logic [NumWr-1:0] wr_b_reorder;
   logic [NumWr-1:0] wr_slverr_data;
   logic [3:0][3:0] rd_shape;
   logic [3:0][3:0] wr_shape;
@@ -225,10 +223,6 @@ module irz_tb_cover #(
   // axi view
   burst_t wr_bursts[NumWr][$];
   pending_b_t b_waiting[NumWr][RdIdCount][$];
-  longint unsigned wr_aw_order[NumWr][RdIdCount][$];
-  longint unsigned wr_next_order[NumWr];
-  longint unsigned wr_oldest_order[NumWr];
-  bit wr_order_done[NumWr][longint unsigned];
   longint unsigned rd_order[NumRd][RdIdCount];
   longint unsigned rd_next_order[NumRd];
   longint unsigned rd_oldest_order[NumRd];
@@ -581,7 +575,6 @@ module irz_tb_cover #(
       StatusBadDescriptor: hit_next.status_bad_descriptor = 1'b1;
       StatusReadError: hit_next.status_read_error = 1'b1;
       StatusWriteError: hit_next.status_write_error = 1'b1;
-      StatusBounds: hit_next.status_bounds = 1'b1;
       StatusBadRowptr: hit_next.status_bad_rowptr = 1'b1;
       StatusBadColidx: hit_next.status_bad_colidx = 1'b1;
       StatusOverflow: hit_next.status_overflow = 1'b1;
@@ -894,17 +887,6 @@ module irz_tb_cover #(
     rd_oldest_order[port] = oldest;
   endtask
 
-  task automatic retire_write_order(int port);
-    longint unsigned oldest = wr_oldest_order[port];
-    while (wr_order_done[port].exists(
-        oldest
-    )) begin
-      wr_order_done[port].delete(oldest);
-      oldest++;
-    end
-    wr_oldest_order[port] = oldest;
-  endtask
-
   task automatic clear_state();
     for (int q = 0; q < int'(Queues); q++) begin
       word_mask[q] = '0;
@@ -935,13 +917,7 @@ module irz_tb_cover #(
     err_valid_seen = 1'b0;
     for (int p = 0; p < int'(NumWr); p++) begin
       wr_bursts[p].delete();
-      for (int id = 0; id < int'(RdIdCount); id++) begin
-        b_waiting[p][id].delete();
-        wr_aw_order[p][id].delete();
-      end
-      wr_order_done[p].delete();
-      wr_next_order[p]   = 0;
-      wr_oldest_order[p] = 0;
+      for (int id = 0; id < int'(RdIdCount); id++) b_waiting[p][id].delete();
     end
     for (int p = 0; p < int'(NumRd); p++) begin
       rd_order_done[p].delete();
@@ -992,7 +968,6 @@ module irz_tb_cover #(
       rd_slverr <= '0;
       rd_decerr <= '0;
       wr_b_held <= '0;
-      wr_b_reorder <= '0;
       wr_slverr_data <= '0;
       rd_shape <= '0;
       wr_shape <= '0;
@@ -1005,7 +980,6 @@ module irz_tb_cover #(
       automatic logic [NumRd-1:0] slverr_next = '0;
       automatic logic [NumRd-1:0] decerr_next = '0;
       automatic logic [NumWr-1:0] held_next = '0;
-      automatic logic [NumWr-1:0] b_reorder_next = '0;
       automatic logic [NumWr-1:0] wr_slverr_next = '0;
       automatic logic [3:0][3:0] rd_shape_next = '0;
       automatic logic [3:0][3:0] wr_shape_next = '0;
@@ -1084,7 +1058,6 @@ module irz_tb_cover #(
           burst.beat = 0;
           burst.queue = ring_of(burst.addr);
           wr_bursts[p].push_back(burst);
-          wr_aw_order[p][burst.id].push_back(wr_next_order[p]++);
           if (burst.queue >= 0) begin
             wr_record_open++;
             records_in_flight[burst.queue]++;
@@ -1119,13 +1092,9 @@ module irz_tb_cover #(
           automatic axi_id_t id = wr_rsp_i[p].b.id;
           if (b_waiting[p][id].size() != 0) begin
             automatic pending_b_t pending = b_waiting[p][id].pop_front();
-            automatic longint unsigned order = wr_aw_order[p][id].pop_front();
             if (cycle > pending.last_cycle + longint'(wr_latency + wr_jitter) + 2) begin
               held_next[p] = 1'b1;
             end
-            if (order != wr_oldest_order[p]) b_reorder_next[p] = 1'b1;
-            wr_order_done[p][order] = 1'b1;
-            retire_write_order(p);
             if (pending.queue >= 0) begin
               if (wr_record_open != 0) wr_record_open--;
               if (records_in_flight[pending.queue] != 0) records_in_flight[pending.queue]--;
@@ -1150,7 +1119,6 @@ module irz_tb_cover #(
       rd_slverr <= slverr_next;
       rd_decerr <= decerr_next;
       wr_b_held <= held_next;
-      wr_b_reorder <= b_reorder_next;
       wr_slverr_data <= wr_slverr_next;
       rd_shape <= rd_shape_next;
       wr_shape <= wr_shape_next;
@@ -1167,8 +1135,6 @@ module irz_tb_cover #(
   cover property (@(posedge clk_i) hit.status_read_error);
   cp_status_write_error :
   cover property (@(posedge clk_i) hit.status_write_error);
-  cp_status_bounds :
-  cover property (@(posedge clk_i) hit.status_bounds);
   cp_status_bad_rowptr :
   cover property (@(posedge clk_i) hit.status_bad_rowptr);
   cp_status_bad_colidx :
@@ -1519,10 +1485,6 @@ module irz_tb_cover #(
   cover property (@(posedge clk_i) wr_b_held[0]);
   cp_wr1_b_held :
   cover property (@(posedge clk_i) wr_b_held[1]);
-  cp_wr0_b_reorder :
-  cover property (@(posedge clk_i) wr_b_reorder[0]);
-  cp_wr1_b_reorder :
-  cover property (@(posedge clk_i) wr_b_reorder[1]);
   cp_wr0_slverr :
   cover property (@(posedge clk_i) wr_slverr_data[0]);
   cp_wr1_slverr :

@@ -19,11 +19,16 @@ module irz_tb_host (
     beat_t     data;
     axi_strb_t mask;
     string     line;
+    bit        conditional;
+    longint unsigned record;
   } mem_check_t;
 
   // expectations
   record_bits_t expect_record[longint unsigned];
   record_bits_t expect_mask[longint unsigned];
+  record_bits_t other_record[longint unsigned];
+  record_bits_t other_mask[longint unsigned];
+  bit took_other[longint unsigned];
   int unsigned expect_total[int unsigned];
   mem_check_t mem_checks[$];
 
@@ -38,6 +43,7 @@ module irz_tb_host (
   longint unsigned irq_enable_cycle;
   longint unsigned perf_start[string];
   longint unsigned action_cycle;
+  longint unsigned access_mark;
   int unsigned irq_edges;
   logic irq_q;
 
@@ -209,6 +215,14 @@ module irz_tb_host (
            ));
     end
     if (!expect_record.exists(key)) return;
+
+    // a record with a second permitted outcome is taken as that outcome when it matches it
+    if (other_record.exists(key) && ((got ^ other_record[key]) & other_mask[key]) == '0 &&
+        ((got ^ expect_record[key]) & expect_mask[key]) != '0) begin
+      took_other[key] = 1'b1;
+      $display("record queue=%0d index=%0d took its second permitted outcome", queue, index);
+      return;
+    end
     for (int w = 0; w < 8; w++) begin
       logic [31:0] diff = (got[32*w+:32] ^ expect_record[key][32*w+:32]) & expect_mask[key][32*w+:32];
       if (diff != 0) begin
@@ -370,6 +384,16 @@ module irz_tb_host (
         addr_t addr = beat_of(addr_t'(hex(t[1])));
         wr_err_count[addr] = (t.size() > 2) ? dec(t[2]) : Forever;
       end
+      "no_access_begin": access_mark = data_requests();
+      "no_access_end": begin
+        if (data_requests() != access_mark) begin
+          fail($sformatf("%0d data requests since no_access_begin", data_requests() - access_mark));
+        end
+      end
+      "stall": begin
+        rd_stall = dec(t[1]);
+        wr_stall = dec(t[2]);
+      end
       "apb_write": begin
         logic [3:0] strb = (t.size() > 4) ? 4'(hex(t[4])) : 4'hF;
         bus_get(1'b1);
@@ -496,13 +520,28 @@ module irz_tb_host (
             expect_mask[key][32*w+:32]   = 32'(hex(t[11+w]));
           end
         end
+        "record_other": begin
+          longint unsigned key;
+          if (t.size() != 19) fail($sformatf("expect.txt: bad record_other line %s", lines[i]));
+          key = record_key(int'(hex(t[1])), dec(t[2]));
+          for (int w = 0; w < 8; w++) begin
+            other_record[key][32*w+:32] = 32'(hex(t[3+w]));
+            other_mask[key][32*w+:32]   = 32'(hex(t[11+w]));
+          end
+        end
         "mem": begin
           mem_check_t check;
-          if (t.size() != 4) fail($sformatf("expect.txt: bad mem line %s", lines[i]));
+          if (t.size() != 4 && t.size() != 6) begin
+            fail($sformatf("expect.txt: bad mem line %s", lines[i]));
+          end
           check.addr = addr_t'(hex(t[1]));
           check.data = hex(t[2]);
           check.mask = axi_strb_t'(hex(t[3]));
           check.line = lines[i];
+
+          // bytes of an output region, checked only when the record took its first outcome
+          check.conditional = t.size() == 6;
+          check.record = check.conditional ? record_key(int'(hex(t[4])), dec(t[5])) : 0;
           mem_checks.push_back(check);
         end
         "records_total": expect_total[int'(hex(t[1]))] = dec(t[2]);
@@ -535,6 +574,7 @@ module irz_tb_host (
     foreach (mem_checks[i]) begin
       beat_t got = mem_read(mem_checks[i].addr);
       beat_t bytes;
+      if (mem_checks[i].conditional && took_other.exists(mem_checks[i].record)) continue;
       for (int b = 0; b < int'(AxiStrbW); b++) bytes[8*b+:8] = {8{mem_checks[i].mask[b]}};
       if (((got ^ mem_checks[i].data) & bytes) != 0) begin
         int first = 0;
@@ -627,6 +667,7 @@ module irz_tb_host (
     final_checks();
     if (perf_missed != "") fail(perf_missed);
     $display("irq edges %0d, longest record gap %0d cycles", irq_edges, completion_gap_max);
+    $display("read IDs held at most per port %p", rd_ids_peak);
     $display("PASS");
     $finish;
   end

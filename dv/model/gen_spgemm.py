@@ -1,19 +1,15 @@
 import numpy as np
 
-from gen_cases import (TYPES, place_bcsr, place_vector, random_matrix, scalars, single,
-                       small_spmv, y_initial)
+from gen_cases import TYPES, place_bcsr, random_matrix, small_spmv
 from irz_case import Case
-from irz_matrix import (banded_pattern, padding_value, random_pattern, random_values, to_bcsr,
-                        to_bits, to_csr)
+from irz_matrix import banded_pattern, padding_value, random_values, to_bcsr, to_bits
 from irz_memory import BEAT, beats_of
-from irz_model import (ABORTED, ALL_OPCODES, AXPY, BAD_COLIDX, BAD_ROWPTR, CONVERT, DOT,
-                       FLAG_TO_CSR, OK, OVERFLOW, READ_ERROR, SPGEMM, SPMM, SYMBOLIC, WRITE_ERROR,
-                       Descriptor, Engine, ceil4, output_regions)
-from irz_numeric import (BF16, FP32, FP64, INT8, TYPE_NAMES, encode_scalar, in_bytes, in_numpy,
-                         out_bytes)
+from irz_model import (ABORTED, ALL_OPCODES, BAD_COLIDX, BAD_ROWPTR, OK, OVERFLOW, READ_ERROR,
+                       SPGEMM, SYMBOLIC, WRITE_ERROR, Descriptor, Engine, ceil4, output_regions)
+from irz_numeric import BF16, FP32, FP64, INT8, TYPE_NAMES, in_numpy, out_bytes
 
 
-def future_case(name, seed):
+def gemm_case(name, seed):
     return Case(name, seed, build=ALL_OPCODES)
 
 
@@ -113,21 +109,21 @@ def blocks_matrix(rng, dtype, m, k, blocks, fill=1.0):
 
 
 def case_spgemm_random(dtype, m, k, n, density, seed, name=None):
-    case = future_case(name or "spgemm_%s_%dx%dx%d" % (TYPE_NAMES[dtype], m, k, n), seed)
+    case = gemm_case(name or "spgemm_%s_%dx%dx%d" % (TYPE_NAMES[dtype], m, k, n), seed)
     a = random_matrix(case, dtype, m, k, density)
     b = random_matrix(case, dtype, k, n, density)
     return single_gemm(case, spgemm_desc(case, a, b))
 
 
 def case_spgemm_banded(dtype, size, diagonals, seed):
-    case = future_case("spgemm_banded_%s_%d_d%d" % (TYPE_NAMES[dtype], size, diagonals), seed)
+    case = gemm_case("spgemm_banded_%s_%d_d%d" % (TYPE_NAMES[dtype], size, diagonals), seed)
     rows, cols, raw = banded_pattern(case.rng, size, diagonals, dtype)
     a = to_bcsr(rows, cols, raw, size, size, dtype, rng=case.rng)
     return single_gemm(case, spgemm_desc(case, a, a))
 
 
 def case_spgemm_window(first, last, dtype, window_rows, seed):
-    case = future_case("spgemm_window_c%d_%d_%s" % (first, last, TYPE_NAMES[dtype]), seed)
+    case = gemm_case("spgemm_window_c%d_%d_%s" % (first, last, TYPE_NAMES[dtype]), seed)
     rng = case.rng
     n = 4 * (last + 1) - 1
     m, k = 4 * window_rows, 16
@@ -149,14 +145,14 @@ def long_row_operands(case, dtype, blocks):
 
 
 def case_spgemm_long_row(dtype, blocks, seed):
-    case = future_case("spgemm_long_row_%s_%d" % (TYPE_NAMES[dtype], blocks), seed)
+    case = gemm_case("spgemm_long_row_%s_%d" % (TYPE_NAMES[dtype], blocks), seed)
     a, b = long_row_operands(case, dtype, blocks)
     return single_gemm(case, spgemm_desc(case, a, b))
 
 
 def case_symbolic_long_row(dtype, blocks, seed):
     # same seed and draws as the SPGEMM case, so A and B have the same structure
-    case = future_case("symbolic_long_row_%d" % blocks, seed)
+    case = gemm_case("symbolic_long_row_%d" % blocks, seed)
     a, b = long_row_operands(case, dtype, blocks)
     return single_gemm(case, spgemm_desc(case, a, b, opcode=SYMBOLIC))
 
@@ -182,7 +178,7 @@ def extent_operands(case, dtype, extents, fill, inner_count=None):
 
 def case_spgemm_extent(dtype, seed):
     half = 1024 if dtype == FP64 else 2048
-    case = future_case("spgemm_extent_%s_h%d" % (TYPE_NAMES[dtype], half), seed)
+    case = gemm_case("spgemm_extent_%s_h%d" % (TYPE_NAMES[dtype], half), seed)
     a, b = extent_operands(case, dtype, [half - 1, half, 3 * half + 5], 0.3, inner_count=40)
     case.notes.append("extent counts columns from the first column rounded down to 8")
     return single_gemm(case, spgemm_desc(case, a, b))
@@ -190,7 +186,7 @@ def case_spgemm_extent(dtype, seed):
 
 def case_spgemm_extent_dense(dtype, seed):
     half = 1024 if dtype == FP64 else 2048
-    case = future_case("spgemm_extent_dense_%s_h%d" % (TYPE_NAMES[dtype], half), seed)
+    case = gemm_case("spgemm_extent_dense_%s_h%d" % (TYPE_NAMES[dtype], half), seed)
     a, b = extent_operands(case, dtype, [half + 1, 3 * half + 5], 0.2)
     case.notes.append("C rows of H + 1 and 3H + 5 blocks, every block of the extent present")
     return single_gemm(case, spgemm_desc(case, a, b))
@@ -198,7 +194,7 @@ def case_spgemm_extent_dense(dtype, seed):
 
 def case_spgemm_kgroup_split(dtype, seed):
     # 32 A rows on the same two k blocks, so every k-group has 32 members
-    case = future_case("spgemm_kgroup_split_%s" % TYPE_NAMES[dtype], seed)
+    case = gemm_case("spgemm_kgroup_split_%s" % TYPE_NAMES[dtype], seed)
     rng = case.rng
     a = blocks_matrix(rng, dtype, 127, 10, [(i, k) for i in range(32) for k in (0, 2)], fill=0.6)
     b = blocks_matrix(rng, dtype, 10, 83, [(k, j) for k in (0, 1, 2) for j in (1, 4, 9, 17, 20)],
@@ -209,7 +205,7 @@ def case_spgemm_kgroup_split(dtype, seed):
 def case_spgemm_bcache_cyclic(seed):
     # nine FP64 B rows of 256 blocks (288 KB) that every window walks in the same order, more
     # than the B cache holds, so lines are replaced while they are still ahead in the lookahead
-    case = future_case("spgemm_bcache_cyclic_fp64", seed)
+    case = gemm_case("spgemm_bcache_cyclic_fp64", seed)
     rng = case.rng
     a = blocks_matrix(rng, FP64, 30, 35, [(i, k) for i in range(8) for k in range(9)], fill=0.3)
     b = blocks_matrix(rng, FP64, 35, 1021, [(k, j) for k in range(9) for j in range(256)], fill=0.1)
@@ -217,7 +213,7 @@ def case_spgemm_bcache_cyclic(seed):
 
 
 def case_spgemm_cancel(dtype, seed):
-    case = future_case("spgemm_cancel_%s" % TYPE_NAMES[dtype], seed)
+    case = gemm_case("spgemm_cancel_%s" % TYPE_NAMES[dtype], seed)
     rng = case.rng
     m, k, n = 16, 16, 16
     a_values = np.round(rng.standard_normal((4, 16)) * 3)
@@ -250,7 +246,7 @@ def case_spgemm_zero_blocks(dtype, seed):
     # 6 x 6 operands with padding garbage. Block (0, 0) of C is -0 throughout (products of
     # 2^-80 or 2^-540 underflow), block (0, 1) keeps a -0 column beside a nonzero one, and block
     # row 1 cancels exactly inside the matrix while its padding lanes would not.
-    case = future_case("spgemm_zero_blocks_%s" % TYPE_NAMES[dtype], seed)
+    case = gemm_case("spgemm_zero_blocks_%s" % TYPE_NAMES[dtype], seed)
     size = 6
     tiny = 2.0 ** (-540 if dtype == FP64 else -80)
     weights = np.array([1, 2, 3, 1, 2, 3], dtype=float)
@@ -278,7 +274,7 @@ def case_spgemm_zero_blocks(dtype, seed):
 
 
 def case_spgemm_overflow(dtype, seed):
-    case = future_case("spgemm_overflow_%s" % TYPE_NAMES[dtype], seed)
+    case = gemm_case("spgemm_overflow_%s" % TYPE_NAMES[dtype], seed)
     a = random_matrix(case, dtype, 30, 30, 0.2)
     b = random_matrix(case, dtype, 30, 30, 0.2)
     count = structural_count(a, b)
@@ -294,7 +290,7 @@ CAP_VARIANTS = {"exact": lambda count: count, "short1": lambda count: count - 1,
 
 
 def case_spgemm_cap(dtype, variant, seed):
-    case = future_case("spgemm_cap_%s_%s" % (variant, TYPE_NAMES[dtype]), seed)
+    case = gemm_case("spgemm_cap_%s_%s" % (variant, TYPE_NAMES[dtype]), seed)
     a = random_matrix(case, dtype, 30, 27, 0.25)
     b = random_matrix(case, dtype, 27, 33, 0.25)
     d = spgemm_inputs(case, a, b)
@@ -326,7 +322,7 @@ def malformed_b(case, dtype, referenced, fault):
 def case_spgemm_malformed_b(referenced, fault, opcode=SPGEMM):
     name = "%s_b_%s_%s" % ("spgemm" if opcode == SPGEMM else "symbolic", fault,
                            "referenced" if referenced else "unreferenced")
-    case = future_case(name, 700 + 2 * referenced + (fault == "rowptr") + 4 * (opcode == SYMBOLIC))
+    case = gemm_case(name, 700 + 2 * referenced + (fault == "rowptr") + 4 * (opcode == SYMBOLIC))
     a, b = malformed_b(case, FP32, referenced, fault)
     nnz = b.nnzb
     desc = spgemm_desc(case, a, b, opcode=opcode, cap=64)
@@ -341,7 +337,7 @@ def case_spgemm_b_fault(fault, referenced, seed):
     # B block rows 0 to 4 hold blocks at columns 1, 3 and 4 and row 5 is empty; each fault breaks
     # exactly one checked entry when A references the row, and none otherwise
     name = "spgemm_b_%s_%s" % (fault, "referenced" if referenced else "unreferenced")
-    case = future_case(name, seed)
+    case = gemm_case(name, seed)
     rng = case.rng
     row = {"colidx_range": 2, "rowptr_first": 0, "rowptr_last": 5, "rowptr_past_nnz": 4}[fault]
     a_blocks = [(0, 1), (0, 2), (1, 3), (2, 2), (3, 1)]
@@ -371,7 +367,7 @@ def case_spgemm_b_fault(fault, referenced, seed):
 
 
 def case_spgemm_a_colidx_order(seed):
-    case = future_case("spgemm_a_colidx_order", seed)
+    case = gemm_case("spgemm_a_colidx_order", seed)
     rng = case.rng
     a = blocks_matrix(rng, FP32, 16, 24, [(0, 0), (0, 2), (1, 2), (1, 4), (3, 0)], fill=0.5)
     b = blocks_matrix(rng, FP32, 24, 24, [(k, j) for k in range(6) for j in (1, 3, 4)], fill=0.5)
@@ -382,7 +378,7 @@ def case_spgemm_a_colidx_order(seed):
 
 
 def case_symbolic(m, k, n, density, seed):
-    case = future_case("symbolic_%dx%dx%d" % (m, k, n), seed)
+    case = gemm_case("symbolic_%dx%dx%d" % (m, k, n), seed)
     a = random_matrix(case, FP32, m, k, density)
     b = random_matrix(case, FP32, k, n, density)
     desc = spgemm_desc(case, a, b, opcode=SYMBOLIC)
@@ -423,7 +419,7 @@ def case_high_index(dtype, k, n, seed, opcode=SPGEMM):
         name = "spgemm_high_index_%s_k%x_n%x" % (TYPE_NAMES[dtype], k, n)
     else:
         name = "symbolic_high_index_k%x_n%x" % (k, n)
-    case = future_case(name, seed)
+    case = gemm_case(name, seed)
     rng = case.rng
     m = 9
     mb, kb, nb = ceil4(m), ceil4(k), ceil4(n)
@@ -509,7 +505,7 @@ def small_gemm(case, dtype, tag, opcode=SPGEMM):
 
 
 def case_spgemm_read_error_abort():
-    case = future_case("spgemm_read_error_abort", 800)
+    case = gemm_case("spgemm_read_error_abort", 800)
     faulty, other = 2, 7
     case.cpl(faulty, 16)
     case.cpl(other, 16)
@@ -551,7 +547,7 @@ def case_spgemm_read_error_abort():
 
 
 def case_spgemm_abort_running():
-    case = future_case("spgemm_abort_running", 801)
+    case = gemm_case("spgemm_abort_running", 801)
     q = 5
     case.cpl(q, 16)
     case.enable(q)
@@ -573,7 +569,7 @@ def case_spgemm_abort_running():
 
 
 def case_spgemm_write_error():
-    case = future_case("spgemm_write_error_bf16", 802)
+    case = gemm_case("spgemm_write_error_bf16", 802)
     a = random_matrix(case, BF16, 40, 36, 0.3)
     b = random_matrix(case, BF16, 36, 44, 0.3)
     desc = spgemm_desc(case, a, b)
@@ -586,7 +582,7 @@ def case_spgemm_write_error():
 
 
 def case_spgemm_reset():
-    case = future_case("spgemm_reset_mid_traffic", 803)
+    case = gemm_case("spgemm_reset_mid_traffic", 803)
     before, after = 8, 10
     case.cpl(before, 16)
     case.enable(before)
@@ -617,7 +613,7 @@ def case_spgemm_reset():
 
 def case_spgemm_stream():
     # back-to-back commands of every kind on one queue, so no state of one leaks into the next
-    case = future_case("spgemm_mixed_stream", 804)
+    case = gemm_case("spgemm_mixed_stream", 804)
     q = 0
     case.cpl(q, 16)
     descs = [small_gemm(case, FP32, 0x5000), small_gemm(case, FP32, 0x5001, SYMBOLIC),
@@ -641,7 +637,7 @@ PERF_SPGEMM = "spgemm_perf_fp32_banded_4096"
 
 
 def case_spgemm_perf():
-    case = future_case(PERF_SPGEMM, 4096)
+    case = gemm_case(PERF_SPGEMM, 4096)
     rows, cols, raw = banded_pattern(case.rng, 4096, 32, FP32)
     a = to_bcsr(rows, cols, raw, 4096, 4096, FP32)
     desc = spgemm_desc(case, a, a, tag=0x4096)
@@ -746,6 +742,100 @@ def spgemm_cases():
     yield case_spgemm_write_error
     yield case_spgemm_reset
     yield case_spgemm_stream
+    yield from review_cases()
+
+
+# symbolic type field, empty windows and reads that depend on timing
+
+def symbolic_rows(case, rows, n):
+    # A is diagonal, so C block row i is B block row i
+    a = blocks_matrix(case.rng, FP32, 4 * len(rows), 4 * len(rows),
+                      [(i, i) for i in range(len(rows))], fill=0.5)
+    b = blocks_matrix(case.rng, FP32, 4 * len(rows), n,
+                      [(i, c) for i, columns in enumerate(rows) for c in columns], fill=0.3)
+    return a, b
+
+
+def case_symbolic_type(type_field, rows, seed):
+    label = "_".join("c" + "_".join(str(c) for c in columns) for columns in rows)
+    case = gemm_case("symbolic_type%d_%s" % (type_field, label), seed)
+    a, b = symbolic_rows(case, rows, 4 * (max(max(r) for r in rows) + 1))
+    desc = spgemm_desc(case, a, b, opcode=SYMBOLIC)
+    desc.dtype = type_field
+    single_gemm(case, desc)
+    pointers = [0]
+    for columns in rows:
+        pointers.append(pointers[-1] + len(columns))
+    got = [int(v) for v in case.model.read_array(desc.p, len(rows) + 1, np.uint64)]
+    assert got == pointers, (case.name, got, pointers)
+    case.notes.append("type field %d, P %s" % (type_field, pointers))
+    return case
+
+
+def case_one_block(opcode, dtype, wide_b, seed):
+    # 64 A block rows with one block at (0, 0): the first window holds one entry, the next none
+    kind = "spgemm_%s" % TYPE_NAMES[dtype] if opcode == SPGEMM else "symbolic"
+    name = "%s_one_block_256%s" % (kind, "_b1024" if wide_b else "")
+    case = gemm_case(name, seed)
+    rng = case.rng
+    a = blocks_matrix(rng, dtype, 256, 256, [(0, 0)])
+    if wide_b:
+        columns = [0, 1023] + [int(c) for c in rng.choice(np.arange(1, 1023), 62, replace=False)]
+        b_blocks = [(0, c) for c in columns] + [(5, 3), (40, 900)]
+        b = blocks_matrix(rng, dtype, 256, 4 * 1024, b_blocks, fill=0.3)
+        case.notes.append("B row 0 spans block columns 0 to 1023, A rows 1 to 63 are empty")
+    else:
+        b_blocks = [(0, 0), (0, 5), (0, 63)] + [(k, int(c)) for k in range(1, 64, 3)
+                                               for c in rng.choice(64, 2, replace=False)]
+        b = blocks_matrix(rng, dtype, 256, 256, b_blocks, fill=0.5)
+        case.notes.append("one A block at (0, 0) in a 256-square A")
+    return single_gemm(case, spgemm_desc(case, a, b, opcode=opcode))
+
+
+A_LONG_BLOCKS = 600
+
+
+def case_a_read_error(beat, seed):
+    # A row 0 holds 600 blocks, of which only k = 0 meets a non-empty B row, so only its value
+    # beat must be read and the others may be read
+    kind = "must_read" if beat == 0 else "may_read_%d" % beat
+    case = gemm_case("spgemm_a_slverr_%s_fp32" % kind, seed)
+    rng = case.rng
+    a_blocks = [(0, j) for j in range(A_LONG_BLOCKS)] + [(1, 0)]
+    a = blocks_matrix(rng, FP32, 8, 4 * A_LONG_BLOCKS, a_blocks, fill=0.5)
+    b = blocks_matrix(rng, FP32, 4 * A_LONG_BLOCKS, 40, [(0, 0), (0, 3), (0, 7)], fill=0.5)
+    desc = spgemm_desc(case, a, b)
+    bad = desc.a_values + BEAT * beat
+    case.bad_reads.add(bad)
+    case.line("rd_err %x" % bad)
+    q = 0
+    case.cpl(q, 16)
+    case.enable(q)
+    case.post(q, desc)
+    case.settle()
+    case.wait_records(q)
+    case.wait_idle()
+    case.total(q)
+    if beat == 0:
+        assert status_of(case) == READ_ERROR
+    else:
+        assert status_of(case) == OK and (q, 0) in case.others
+        case.notes.append("A value beat %d may be read: OK or READ_ERROR at %x" % (beat, bad))
+    return case
+
+
+def review_cases():
+    for type_field in (0, 15):
+        for index, rows in enumerate(([[0, 600], [88]], [[476, 1500]], [[0, 3000, 4100]])):
+            yield lambda type_field=type_field, rows=rows, index=index: \
+                case_symbolic_type(type_field, rows, 1300 + 10 * index + type_field)
+    yield lambda: case_one_block(SPGEMM, FP32, False, 1340)
+    yield lambda: case_one_block(SYMBOLIC, FP32, False, 1340)
+    yield lambda: case_one_block(SPGEMM, FP32, True, 1341)
+    yield lambda: case_one_block(SPGEMM, FP64, True, 1342)
+    yield lambda: case_one_block(SYMBOLIC, FP32, True, 1341)
+    for index, beat in enumerate((0, 200, 550)):
+        yield lambda beat=beat, index=index: case_a_read_error(beat, 1350 + index)
 
 
 # the high-index cases finish in a few thousand cycles, so a hang is cut short
@@ -769,156 +859,8 @@ SPGEMM_VARIANTS = [
     ("spgemm_mixed_stream_stall30", "spgemm_mixed_stream", "+rd_stall=30 +wr_stall=30"),
 ]
 
-
-# convert
-
-def case_convert_to_bcsr(dtype, m, k, seed, cap_short=False):
-    suffix = "_overflow" if cap_short else ""
-    case = future_case("convert_csr_bcsr4_%s_%dx%d%s" % (TYPE_NAMES[dtype], m, k, suffix), seed)
-    rng = case.rng
-    rows, cols, raw = random_pattern(rng, m, k, 0.15, dtype)
-    raw[::5] = 0
-    csr = to_csr(rows, cols, raw, m, k, dtype)
-    e = in_bytes(dtype)
-    blocks = to_bcsr(rows, cols, raw, m, k, dtype).nnzb
-    cap = blocks // 2 if cap_short else blocks + 3
-    desc = Descriptor(opcode=CONVERT, dtype=dtype, m=m, k=k, a_nnz=csr.nnz, cap=cap)
-    desc.a_rowptr = case.place(csr.rowptr.astype("<u8").tobytes())
-    desc.a_colidx = case.place(csr.colidx.astype("<u4").tobytes())
-    desc.a_values = case.place(csr.values.tobytes())
-    desc.c_rowptr = case.output(8 * (ceil4(m) + 1))
-    desc.c_colidx = case.output(4 * cap, align=4)
-    desc.c_values = case.output(16 * e * cap)
-    return single(case, desc)
-
-
-def case_convert_to_csr(dtype, m, k, seed, cap_short=False):
-    suffix = "_overflow" if cap_short else ""
-    case = future_case("convert_bcsr4_csr_%s_%dx%d%s" % (TYPE_NAMES[dtype], m, k, suffix), seed)
-    rng = case.rng
-    matrix = random_matrix(case, dtype, m, k, 0.2)
-    values = matrix.values.reshape(-1, 16)
-    negative_zero = {FP64: 1 << 63, FP32: 1 << 31, BF16: 1 << 15, INT8: 0}[dtype]
-    nan = {FP64: 0x7FF8000000000001, FP32: 0x7FC00001, BF16: 0x7FC1, INT8: -1}[dtype]
-    if len(values):
-        values[0, 0] = negative_zero
-        values[-1, 5] = nan
-    e = in_bytes(dtype)
-    full = sum(1 for p in range(matrix.nnzb) for _ in range(16)) + 16
-    cap = 7 if cap_short else full
-    desc = Descriptor(opcode=CONVERT, dtype=dtype, flags=FLAG_TO_CSR, m=m, k=k, cap=cap)
-    desc.a_rowptr, desc.a_colidx, desc.a_values = place_bcsr(case, matrix)
-    desc.a_nnz = matrix.nnzb
-    desc.c_rowptr = case.output(8 * (m + 1))
-    desc.c_colidx = case.output(4 * cap, align=4)
-    desc.c_values = case.output(e * cap, align=max(e, 1))
-    return single(case, desc)
-
-
-# dense vector and matrix commands
-
-def vector_values(rng, dtype, length, special):
-    raw = random_values(rng, dtype, length)
-    if special and dtype != INT8 and length > 4:
-        picks = {FP64: [0x7FF0000000000000, 0x0000000000000001, 0x8000000000000000],
-                 FP32: [0x7F800000, 0x00000001, 0x80000000],
-                 BF16: [0x7F80, 0x0001, 0x8000]}[dtype]
-        raw[1:4] = picks
-    return raw
-
-
-def case_dot(dtype, length, seed, same_array=False, special=False):
-    label = "_same" if same_array else ("_special" if special else "")
-    case = future_case("dot_%s_%d%s" % (TYPE_NAMES[dtype], length, label), seed)
-    x = place_vector(case, dtype, vector_values(case.rng, dtype, length, special))
-    y = x if same_array else place_vector(case, dtype, vector_values(case.rng, dtype, length, special))
-    desc = Descriptor(opcode=DOT, dtype=dtype, m=length).set(x=x, dot_y=y)
-    desc.result = case.output(8, align=8)
-    return single(case, desc)
-
-
-def case_axpy(dtype, length, seed, special=False):
-    case = future_case("axpy_%s_%d%s" % (TYPE_NAMES[dtype], length, "_special" if special else ""), seed)
-    x = place_vector(case, dtype, vector_values(case.rng, dtype, length, special))
-    y = case.output(length * out_bytes(dtype), y_initial(case, dtype, length, "random"))
-    alpha = encode_scalar(dtype, -7 if dtype == INT8 else -0.375)
-    desc = Descriptor(opcode=AXPY, dtype=dtype, m=length).set(x=x, y=y, alpha=alpha)
-    return single(case, desc)
-
-
-def case_spmm(dtype, m, k, ncols, ldc, seed, beta_zero=False):
-    case = future_case("spmm_%s_%dx%d_n%d_ldc%d%s" % (TYPE_NAMES[dtype], m, k, ncols, ldc,
-                                                    "_beta0" if beta_zero else ""), seed)
-    matrix = random_matrix(case, dtype, m, k, 0.3)
-    ldb = ncols + 3
-    dense_b = place_vector(case, dtype, random_values(case.rng, dtype, k * ldb))
-    o = out_bytes(dtype)
-    size = ((m - 1) * ldc + ncols) * o
-    c_init = y_initial(case, dtype, (m - 1) * ldc + ncols, "nan" if beta_zero else "random")
-    dense_c = case.output(size, c_init)
-    alpha, beta = scalars(dtype, *((3, 0 if beta_zero else -2) if dtype == INT8
-                                   else (0.5, 0.0 if beta_zero else 1.5)))
-    desc = Descriptor(opcode=SPMM, dtype=dtype, m=m, k=k, n=ncols, ldb=ldb, ldc=ldc)
-    desc.a_rowptr, desc.a_colidx, desc.a_values = place_bcsr(case, matrix)
-    desc.a_nnz = matrix.nnzb
-    desc.set(dense_b=dense_b, dense_c=dense_c, alpha=alpha, beta=beta)
-    return single(case, desc)
-
-
-# commands present at the top, whose cases join every test run; the others are written only
-# with --future
-LANDED = frozenset({CONVERT, DOT, AXPY, SPMM})
-
-COMMAND_GROUPS = {"convert": {CONVERT}, "vector": {DOT, AXPY}, "spmm": {SPMM}}
-
-
-def first_cases(group):
-    for dtype in TYPES:
-        if group == "convert":
-            yield lambda dtype=dtype: case_convert_to_bcsr(dtype, 23, 19, 1200 + dtype)
-            yield lambda dtype=dtype: case_convert_to_csr(dtype, 23, 19, 1210 + dtype)
-        elif group == "vector":
-            yield lambda dtype=dtype: case_dot(dtype, 1000, 1300 + dtype)
-            yield lambda dtype=dtype: case_dot(dtype, 5, 1310 + dtype, same_array=True)
-            yield lambda dtype=dtype: case_dot(dtype, 1, 1320 + dtype)
-            yield lambda dtype=dtype: case_axpy(dtype, 1000, 1400 + dtype)
-            yield lambda dtype=dtype: case_axpy(dtype, 5, 1410 + dtype)
-        else:
-            yield lambda dtype=dtype: case_spmm(dtype, 9, 13, 130, 130, 1500 + dtype)
-            yield lambda dtype=dtype: case_spmm(dtype, 9, 13, 130, 137, 1510 + dtype)
-    if group == "convert":
-        yield lambda: case_convert_to_bcsr(FP32, 30, 30, 1220, cap_short=True)
-        yield lambda: case_convert_to_csr(BF16, 30, 30, 1221, cap_short=True)
-    elif group == "vector":
-        yield lambda: case_dot(FP32, 64, 1330, special=True)
-        yield lambda: case_axpy(FP64, 64, 1430, special=True)
-    else:
-        yield lambda: case_spmm(FP32, 6, 7, 130, 131, 1520, beta_zero=True)
-
-
-def group_cases(group):
-    import gen_commands
-    yield from first_cases(group)
-    yield from {"convert": gen_commands.convert_cases, "vector": gen_commands.vector_cases,
-                "spmm": gen_commands.spmm_cases}[group]()
-
-
-def landed(group):
-    return COMMAND_GROUPS[group] <= LANDED
-
-
-def future_cases():
-    for group in COMMAND_GROUPS:
-        if not landed(group):
-            yield from group_cases(group)
-
-
-def landed_cases():
-    for group in COMMAND_GROUPS:
-        if landed(group):
-            yield from group_cases(group)
-
-
-def command_perf_cases():
-    import gen_commands
-    return list(gen_commands.perf_cases())
+# the read error cases again with a memory that answers at once, so the A loader runs further ahead
+REVIEW_VARIANTS = [
+    ("spgemm_a_slverr_%s_fp32_fastmem" % kind, "spgemm_a_slverr_%s_fp32" % kind,
+     "+rd_latency=0 +rd_jitter=0 +wr_latency=0 +wr_jitter=0")
+    for kind in ("must_read", "may_read_200", "may_read_550")]
