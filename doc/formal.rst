@@ -1,0 +1,424 @@
+Formal proofs
+=============
+
+Each proof wraps one unit, or one stage of a unit, in a harness under ``dv/formal``. The harness
+drives the unit from free inputs, restricts them with assumptions that restate the unit's input
+rules, and checks its properties with immediate assertions under ``FORMAL``. The configuration is
+reduced in the harness itself (an ``irz_cfg_t`` built from ``IrzTestCfg``), never in the product.
+``read_slang`` reads the RTL with ``SYNTHESIS`` defined, so the RTL's own concurrent assertions are
+not part of a proof. Every proved property also exists as a concurrent assertion at the end of the
+RTL module and runs in that unit's Verilator testbench.
+
+A proof by k-induction (``smtbmc bitwuzla`` with ``mode prove``) checks the properties for every
+trace from reset up to the given depth and then shows that any run of that many cycles that keeps
+all assertions leads to a cycle that keeps them too, so the result is unbounded. The assertions
+include invariants that tie the unit's state to the harness's record of what entered it. They are
+part of what is proved.
+
+Accumulator and B cache
+-----------------------
+
+Run times are wall-clock times from one run of these proofs and the read and write engine proofs,
+two at a time, as ``make formal`` runs them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 36 12 12
+
+   * - Proof
+     - Unit and size
+     - Properties
+     - Engine
+     - Result
+   * - ``accum_unit_fp32``
+     - ``irz_accum_unit`` (unit 0 of 2) at 32 blocks and 4 banks, so a half holds 16 slots, 8 of
+       them the unit's own, FP32 timing (sum after 2 cycles, result after 14)
+     - see below
+     - k-induction, depth 6
+     - unbounded, 20 s
+   * - ``accum_unit_fp64``
+     - as ``accum_unit_fp32`` with FP64 timing (sum after 3 cycles, result after 22, one product
+       every fourth cycle)
+     - see below
+     - k-induction, depth 6
+     - unbounded, 27 s
+   * - ``accum_drain``
+     - ``irz_accum`` with 2 units, 4 banks and 128 slots per half (the smallest half the drain
+       accepts), FP32 SPGEMM
+     - see below
+     - k-induction, depth 4
+     - unbounded, 31 s
+   * - ``bcache_tags``
+     - ``irz_bcache_tags`` with 8 lines in 4 sets of 2 ways, a lookahead of 4 keys, 12 lines of B
+       and a 4-entry pin queue
+     - see below
+     - k-induction, depth 6
+     - unbounded, 5 s
+
+In the two unit proofs the harness is the block unit, the window control and the RAM. The block
+unit is a delay line of the unit's own latency that returns the sum it was given plus one, with the
+product's tag. The window control opens and closes each half freely, changes a half's panel width
+only while it is closed, and clears the written flags of a half only when it is closed and every
+result of that half has returned. Kill is free and held until the unit is empty. Products carry any
+tag of the unit's own slots and are held while stalled. One slot is watched (any slot, chosen
+freely and held). The harness keeps its RAM word and written flag and the last result returned for
+it. Every other RAM word and flag reads as a free value.
+
+* The sum presented for a product of the watched slot equals the last result of that slot (0 when
+  none since its flags were cleared), and no other result of the slot is in flight at that time.
+  Because each result is the sum plus one, every product is applied exactly once and in
+  handshake order.
+* The RAM is never read for the watched slot while one of its results is in flight.
+* No product is taken into a closed half or during kill, and the unit is idle only when no product
+  of either half is in flight.
+
+In ``accum_drain`` the harness is the dispatcher and both block units, which return every product
+after 14 cycles. Windows start on alternate halves from half 0 with 1 to 8 rows and a panel width
+of 8 to 64 columns. A finish names a started window and carries any product count not below the
+products already sent, and products of a finished window are offered only up to that count. Kill
+is free and held until the accumulator is idle, and a command starts only while it is idle.
+
+* The drain reads a half only when no product of that half is in flight, so it never reads a sum
+  that is still owed.
+
+In the B cache proof the harness drives the line checks (lines 0 to 11 of B with 2-bit keys, held
+while stalled), the lookahead keys, the pin queue with delivery, and the fill channels. A fill
+channel holds one fill and completes it at any later cycle. Delivery pops the head of the pin queue
+and releases its pin at any cycle once the line is filled. The harness records the line of every
+pin queue entry and the line each slot was last filled for.
+
+* A line with a pin, or with a fill outstanding, is never chosen as the victim of a fill.
+* The pin count of every slot equals the number of pin queue entries that name it, and a pin is
+  released only by the delivery that pops its entry.
+* A delivery pops an entry whose slot holds the line that entry was checked for, so a delivered
+  block never comes from another B row.
+* A fill completes only into a valid line that is not yet filled, and a valid line is unfilled
+  exactly while its fill is outstanding.
+
+The concurrent forms run in the unit testbenches. ``irz_accum_check`` checks the sum and RAM read
+properties on every slot of every unit (``sum_not_owed_a``, ``sum_is_last_result_a``,
+``read_not_owed_a``). ``irz_accum`` counts the products of each half still without a result and
+checks that a drain never reads a half while that count is nonzero
+(``drain_reads_settled_half_a``), the concurrent form of ``accum_drain``. ``irz_bcache_tags``
+already checks that a victim has no pin, that an unpin finds a pin and a filled line, and that a
+fill completes into an unfilled line. ``irz_bcache`` keeps a shadow of the pin queue with the line
+of each check and of the line of each slot, and checks the pin counts, the line of every delivery
+and that no fill is issued to a slot whose fill is outstanding (``p_pins_match_queue``,
+``p_delivery_line``, ``p_victim_not_filling``). On copies of the RTL with the ``accum_drain``
+fault and the second ``bcache_tags`` fault below, ``accum_random_fp32`` stops at
+``drain_reads_settled_half_a`` and ``bc_random_fp32`` at ``p_pins_match_queue``.
+
+Each proof was shown to fail on the faults below, each applied to a copy of the RTL outside the
+tree. The failing property was found by BMC of the same harness (20 cycles for FP32 and the B cache,
+28 for FP64, 26 for the drain).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 30 26
+
+   * - Proof
+     - Original line
+     - Planted fault
+     - Property that failed
+   * - ``accum_unit_fp32``
+     - ``stall_mask[d] = fp64_i ? (d < Live64) : (d < Live32);``
+     - ``... : (d < Live32 - 1);``
+     - RAM never read for a slot with a result in flight
+   * - ``accum_unit_fp32``
+     - ``sum_q <= res_q;`` (registered bypass)
+     - ``sum_q <= ram_block;``
+     - sum equals the last result of the slot
+   * - ``accum_unit_fp64``
+     - ``stall_mask[d] = fp64_i ? (d < Live64) : (d < Live32);``
+     - ``fp64_i ? (d < Live64 - 1) : ...``
+     - RAM never read for a slot with a result in flight
+   * - ``accum_drain``
+     - ``complete_q[h] <= open_q[h] & finish_q[h] & (returned_q[h] == products_q[h]);``
+     - ``... & (returned_q[h] + 1'b1 >= products_q[h]);``
+     - every product of a complete half has returned (the invariant behind the drain property)
+   * - ``bcache_tags``
+     - ``candidate[w] = b_way_valid_q[w] && !b_pinned[w];``
+     - ``candidate[w] = b_way_valid_q[w];``
+     - a pinned line is never a victim
+   * - ``bcache_tags``
+     - ``pin_dec[l] = unpin_valid_i && (unpin_slot_i == SlotW'(l));``
+     - ``... && (unpin_slot_i[SlotW-1:1] == SlotW'(l) >> 1);``
+     - pin count equals the pin queue entries of the slot
+   * - ``bcache_tags``
+     - ``filled_q[use_slot] <= 1'b0;`` (on a miss)
+     - ``filled_q[use_slot] <= 1'b1;``
+     - a valid line is unfilled exactly while its fill is outstanding
+
+Not proved
+~~~~~~~~~~
+
+* ``accum_drain`` leaves out SPMM and FP64 timing, and its sums are all zero, so every block is
+  dropped. ``drain_reads_settled_half_a`` checks the same property in every unit test.
+* The B cache proof covers the directory alone. The fill channels' order queues, the data banks and
+  the delivery walk over units are covered by the unit testbench, which checks every delivered
+  block against memory.
+
+Read and write engines
+----------------------
+
+The read and write engine proofs are bounded (``rd_engine`` at 13 cycles, ``wr_engine`` at 14 and
+``wr_engine_region`` at 10, all with ``abc bmc3``). Their harnesses, sizes and properties are
+described in the verification plan (section Formal). Each BMC frame past these depths takes two to
+three times as long as the one before, so neither deeper bounds nor ``abc pdr`` fit in the time of
+``make formal``.
+
+Two cover runs show which full states those depths reach. ``rd_engine_reach`` and
+``wr_engine_reach`` read the same harnesses with ``REACH`` defined and must reach every cover within
+the depth of the matching proof.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 15 15
+
+   * - Proof
+     - State reached
+     - First cycle
+     - Run time
+   * - ``rd_engine_reach``
+     - both IDs of a port busy, both reorder slots of a port busy
+     - 5
+     - 9 s
+   * - ``rd_engine_reach``
+     - a third burst issued on a port, which reuses an ID and a reorder slot
+     - 12
+     -
+   * - ``wr_engine_reach``
+     - all 4 bursts of the port outstanding
+     - 6
+     - 6 s
+   * - ``wr_engine_reach``
+     - the B tag queue full (4 entries)
+     - 8
+     -
+
+At the proof's configuration (2 IDs per port, clients ``RdMetaRow`` and ``RdMetaIdx``), the quota of
+each client rounds up to 1 ID per port, so the quotas sum to the ID count and every property holds
+without the quota rounding case.
+
+The bounded proofs fail within their depth on these faults, each applied to a copy of the RTL
+outside the tree.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 30 26
+
+   * - Proof
+     - Original line
+     - Planted fault
+     - Property that failed
+   * - ``rd_engine``
+     - ``if (!(id_cand_valid_q && (id_cand_q == IdW'(i)))) begin`` (next free ID)
+     - ``if (1'b1) begin``
+     - no ARID is reused while the memory owes beats on it (cycle 5)
+   * - ``wr_engine``
+     - ``assign commit = write_beat && s2_q.last;``
+     - ``assign commit = write_beat;``
+     - while idle, no taken AW owes W beats and no B is owed (cycle 6)
+
+Not proved
+~~~~~~~~~~
+
+* The write engine's 32-beat staging buffer and 8-entry AW queue are package constants, not
+  ``irz_cfg_t`` fields. Neither fills or wraps within 14 cycles, so those cases are checked in
+  simulation only.
+* Within 13 cycles no client's 3-entry output queue fills, and the read engine's return bound is
+  not reached.
+
+Command queues and records
+--------------------------
+
+The times in this section and the next are the elapsed times of each proof in one run of
+``make formal``, two proofs at a time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 36 12 12
+
+   * - Proof
+     - Unit and size
+     - Properties
+     - Engine
+     - Result
+   * - ``cmd_queue``
+     - queues 0 and 1 (``irz_cmd_queue``), ``irz_cmd_seq`` with its arbiter and
+       ``irz_cmd_record`` with its 8-entry queue of issued records; 8 descriptor slots per queue,
+       completion rings of up to 4 slots
+     - see below
+     - k-induction with yices, depth 2
+     - unbounded, 19 s
+
+The harness stands in for the rest of the command processor. Register accesses reach one queue at
+a time and at least 4 cycles apart, which is the spacing of the APB sequence. Offsets, write data,
+RAM grants and RAM data are free. The descriptor check answers once for each start with a free bad
+flag. Idle, error events, flags and cap overflow of the units are free. Record ready and record
+errors are free, and a B response arrives only for a record that was issued. The other 14 queues
+are disabled and empty. Software may write any completion ring size up to 4 and moves Q_CPL_READ
+only over records whose B response has arrived, which is the reading rule of the completion ring.
+Reset may be asserted in any cycle.
+
+Two queues are enough to interleave records and B responses of different queues in the record
+queue, and a ring of 4 holds 3 records. The proof covers every reachable state, which includes full
+descriptor rings, full completion rings, a full record queue and every pointer wrapped. Enable,
+weight, halt, resume and abort are reached through the free accesses, as are ring-full doorbells
+and dropped window writes.
+
+The checker (``irz_cmd_ring_sva``) counts what software committed and what came out for each
+queue. Sequence numbers are compared on their low 5 bits in the proof, which is unambiguous because
+no more than 9 descriptors of a queue are outstanding, and on all 32 bits in simulation.
+
+* Every record of a queue carries the sequence number of the next descriptor committed to it, so
+  records leave in commit order and none is skipped or repeated. No record leaves a queue without a
+  committed descriptor, and at most 9 are outstanding.
+* A read of Q_SEQ returns the number of commits, and the pending count in Q_STATUS equals the
+  commits less the records issued and the descriptor the sequencer holds, so no committed
+  descriptor is lost.
+* A record follows its own queue's reservation and fetch, and the sequencer holds one descriptor
+  at a time.
+* Records go to consecutive slots at Q_CPL_BASE + 32 slot with the phase of the pass, and the
+  records issued and not yet read never fill more than size - 1 slots.
+* The completion ring registers are accepted only when the queue has no reservation and no record
+  waiting for its B response, and every B response belongs to a record of that queue.
+
+The assertions include lemmas that tie these counts to the queues' pointers, reservations and ring
+registers, to the sequencer's state and to the entries of the record queue.
+
+``irz_cmd_ring_bind.sv`` binds the checker into ``irz_cmd_proc`` for all 16 queues in the unit
+testbench, where it runs as concurrent assertions (``record_in_order_a``, ``record_committed_a``,
+``outstanding_bound_a``, ``seq_register_a``, ``pending_register_a``, ``record_of_held_a``,
+``take_after_reserve_a``, ``reserve_alone_a``, ``record_slot_a``, ``ring_not_overrun_a``,
+``reconfig_quiet_a``, ``ack_after_issue_a``). A testbench that moves Q_CPL_READ past unwritten
+records turns ``ring_not_overrun_a`` off for that queue until the ring is programmed again.
+
+Output assembler
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 36 12 12
+
+   * - Proof
+     - Unit and size
+     - Properties
+     - Engine
+     - Result
+   * - ``out_asm``
+     - ``irz_out_asm`` with its packers and value queue, at full widths (64-bit cap and
+       addresses, 30-bit mb)
+     - entries handed to the packers and the value queue, see below
+     - k-induction, depth 6
+     - unbounded, 19 s
+   * - ``out_pack_rowptr``
+     - ``irz_out_pack`` with 8-byte entries (8 lanes)
+     - beats written from the entries taken, see below
+     - k-induction, depth 2
+     - unbounded, 41 s
+   * - ``out_pack_colidx``
+     - ``irz_out_pack`` with 4-byte entries (16 lanes)
+     - as ``out_pack_rowptr``
+     - k-induction, depth 2
+     - unbounded, 28 s
+
+The proofs split the assembler at its packers. In ``out_asm`` the command is held from its
+start, a start comes only while the unit is idle, and the arrays are aligned. The C records are
+blocks or row ends, are held while stalled, rise in column within a row and bring no row end past
+mb. A command has fewer than 2^63 blocks. Kill and write ready are free, and reset may be asserted
+in any cycle, as in every harness of this section.
+
+* Row pointer entry r is written at C rowptr + 8 r with r at most mb. Entry 0 is 0, and no entry is
+  below the one before it or above the block count.
+* Column index entry k is written at C colidx + 4 k with k below cap, and within a row each index
+  is above the one before it. SYMBOLIC writes none.
+* A value block goes with every column index entry, at C values + 64 k (128 k for FP64), so no
+  index or value is written at or past cap.
+
+In the packer proofs the entries come at consecutive aligned addresses that never wrap the address
+space, and each carries its own address as data. Nothing is offered after drain until clear.
+Clear, drain and ready are free.
+
+* Each beat holds a run of whole entries that starts at the oldest entry not yet written, and only
+  entries that were taken. Every lane carries the data taken for its address.
+* Beats are 64-byte aligned single-beat bursts of the packer's region.
+* Once the packer reports drained, every entry taken has been written.
+
+Together the proofs show that the row pointer and column index beats carry these arrays exactly.
+Lemmas in the packer proofs follow the entries owed from the head of the beat queue through the
+open beat.
+
+``irz_out_asm_bind.sv`` and ``irz_out_pack_bind.sv`` bind the checkers into the unit testbench
+(``rowptr_address_a``, ``rowptr_in_array_a``, ``rowptr_starts_at_zero_a``,
+``rowptr_not_decreasing_a``, ``count_covers_rowptr_a``, ``colidx_address_a``,
+``colidx_below_cap_a``, ``colidx_increasing_a``, ``kept_within_cap_a``, ``value_with_colidx_a``,
+``value_address_a`` and, for each packer, ``beat_has_entries_a``, ``beat_data_a``,
+``beat_starts_at_next_entry_a``, ``beat_taken_entries_a``, ``beat_shape_a``,
+``drained_all_written_a``). In simulation the packer checker keeps the data of every entry taken
+instead of relying on address-valued data.
+
+Command processor and output assembler faults
+---------------------------------------------
+
+Each proof was run on a copy of the RTL with one line changed, outside the tree, and failed. Where
+the failure is given with a cycle, a counterexample from reset was found, by the proof's own base
+case for ``out_asm`` and by BMC of depth 7 of the same harness for the packer. The command
+processor faults need many register accesses to reach, so they show as a failed induction step at
+the assertion named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 30 30 28
+
+   * - Proof
+     - Original line
+     - Planted fault
+     - Property that failed
+   * - ``cmd_queue``
+     - ``assign commit = wr_doorbell && (&mask_q) && !drop_q && !ring_full && !abort_q;``
+     - ``!ring_full &&`` removed
+     - pending count at most 8 (induction step)
+   * - ``cmd_queue``
+     - ``assign ring_claim = ring_used + CplSizeW'(inflight_q) + 1'b1;``
+     - ``assign ring_claim = ring_used + 1'b1;``
+     - unread records and reservations leave one slot of the ring free (induction step)
+   * - ``cmd_queue``
+     - ``assign head_seq_o = seq_q - 32'(pending);``
+     - ``assign head_seq_o = seq_q - 32'(pending) + 1'b1;``
+     - the held descriptor's sequence number is the next record's (induction step)
+   * - ``out_asm``
+     - ``assign keep = !symbolic_q && (room_q != '0);``
+     - ``assign keep = !symbolic_q;``
+     - column index below cap, cycle 3
+   * - ``out_asm``
+     - ``assign rowptr_data = init_q ? 64'd0 : count_q;``
+     - ``assign rowptr_data = init_q ? 64'd0 : room_q;``
+     - row pointer not above the block count, cycle 4
+   * - ``out_asm``
+     - ``.entry_valid_i(cblk_valid_i && need_colidx && can_take),`` (column index packer)
+     - ``.entry_valid_i(cblk_valid_i && need_colidx),``
+     - a value block with every column index entry, cycle 2
+   * - ``out_pack_rowptr``
+     - ``cur_lanes_q <= cur_lanes_q | (Lanes'(1) << entry_lane);``
+     - ``cur_lanes_q <= Lanes'(1) << entry_lane;``
+     - the open beat holds the entries owed, cycle 3
+   * - ``out_pack_rowptr``
+     - ``assign drained_o = !cur_valid_q && (queue_count == '0);``
+     - ``assign drained_o = (queue_count == '0);``
+     - every entry written once drained, cycle 2
+   * - ``out_pack_colidx``
+     - ``cur_lanes_q <= cur_lanes_q | (Lanes'(1) << entry_lane);``
+     - ``cur_lanes_q <= Lanes'(1) << entry_lane;``
+     - the open beat holds the entries owed (induction step)
+
+Not proved
+~~~~~~~~~~
+
+* The command processor proof leaves out the APB block, the descriptor RAM and the descriptor
+  check, runs two live queues and completion rings of at most 4 slots, and does not check the
+  weighted round robin order, halt timing, interrupts or the error register. Those are covered by
+  the unit testbench.
+* The output assembler's output register and its choice among row pointer, column index and value
+  beats, and the second beat of an FP64 value block, are not proved. The unit testbench checks the
+  memory image of every case.
