@@ -22,10 +22,10 @@ LINT_BUILDS := $(foreach c,$(COMMON_CELLS),$(c):-) \
                $(if $(TOP_LIST),irz_spgemm_top:$(TOP_LIST))
 ELAB_BUILDS := $(if $(TOP_LIST),irz_spgemm_top:$(TOP_LIST),$(LINT_BUILDS))
 
-.PHONY: help lint elab test test-unit perf coverage mutants model synth clean
+.PHONY: help lint elab test test-unit perf coverage mutants model synth pnr gate gate-reset gate-test clean
 
 help:
-	@echo "targets: lint elab test test-unit UNIT=<name> perf coverage mutants model synth TOP=<module> clean"
+	@echo "targets: lint elab test test-unit UNIT=<name> perf coverage mutants model synth TOP=<module> pnr [UNIT=<name>] gate clean"
 
 # each shipped build is linted by its own target, so make runs them side by side
 LINT_JOBS ?= $(shell nproc)
@@ -186,6 +186,81 @@ else
 	grep -A1 "setup slack" $(SYNTH_DIR)/slack.log; grep -E "^tns" $(SYNTH_DIR)/slack.log; \
 	grep -E "^ +[0-9]+ +[0-9.E+]+ +cells$$|Chip area" $(SYNTH_DIR)/reports/asap7/$(TOP)/base/synth_stat.txt | tail -2
 endif
+
+# layout of each unit at the reduced configuration, one after another; a unit with a wrapper in
+# syn/wrap/ is laid out through it, a unit without configuration directly
+PNR_UNITS := bcache_tags rd_engine_port fma_fp32 fma_fp64 mac_int8 meta_fetch accum gemm_feed \
+             cmd_proc wr_engine out_asm spmm_src spmm_gather spmv_path convert vec_unit
+PNR_CORES ?= 3
+pnr_top = $(if $(wildcard syn/wrap/irz_pnr_$(1).sv),irz_pnr_$(1),irz_$(1))
+pnr_list = $(firstword $(wildcard rtl/*/irz_$(1).f) $(shell grep -l -x -F '$(wildcard rtl/*/irz_$(1).sv)' rtl/*/*.f))
+pnr_flow = $(MAKE) -C $(FLOW_HOME) WORK_HOME=$(abspath $(BUILD)/pnr-$(1)) DESIGN_CONFIG=$(abspath syn/config.mk) \
+           IRZ_ROOT=$(CURDIR) IRZ_TOP=$(call pnr_top,$(1)) NUM_CORES=$(PNR_CORES) $(PNR_MEMORY_$(1))
+# a four-entry register array of 1,068 or 1,089 bits is over the flow's limit for inferred memories
+PNR_MEMORY_out_asm := SYNTH_MEMORY_MAX_BITS=8192
+PNR_MEMORY_gemm_feed := SYNTH_MEMORY_MAX_BITS=8192
+
+pnr:
+	@[ -n "$(FLOW_HOME)" ] || { echo "FLOW_HOME is not set"; exit 1; }
+	@for unit in $(or $(UNIT),$(PNR_UNITS)); do \
+	  $(MAKE) -s pnr-one-$$unit || echo "FAIL  pnr $$unit ($(BUILD)/pnr-$$unit/flow.log)"; \
+	done
+	@$(PYTHON) syn/pnr_table.py $(addprefix $(BUILD)/pnr-,$(or $(UNIT),$(PNR_UNITS)))
+
+pnr-one-%:
+	@[ -n "$(call pnr_list,$*)" ] || { echo "no file list holds irz_$*"; exit 1; }
+	@rm -rf $(BUILD)/pnr-$*; mkdir -p $(BUILD)/pnr-$*
+	@files="$$($(PYTHON) dv/run_tests.py --list-files rtl/common.f $(call pnr_list,$*)) \
+	  $(abspath $(wildcard syn/wrap/irz_pnr_$*.sv))"; \
+	$(call pnr_flow,$*) IRZ_VERILOG_FILES="$$files" > $(BUILD)/pnr-$*/flow.log 2>&1 && \
+	$(call pnr_flow,$*) IRZ_VERILOG_FILES="$$files" RUN_SCRIPT=$(abspath syn/pnr_report.tcl) run \
+	  > $(BUILD)/pnr-$*/pnr.rpt 2>&1
+
+# gate-level checks of irz_spgemm_top at the reduced configuration; the block array stays RTL,
+# because its four block units map to about 5.4 million cells, and the netlist names its black box
+# irz_gate_array, the module that unpacks its flat ports
+GATE_DIR = $(abspath $(BUILD)/pnr-gate)
+GATE_NETLIST = $(GATE_DIR)/results/asap7/irz_gate_top/base/1_2_yosys.v
+GATE_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_MACROS = $(wildcard dv/unit/common_macros/fake*.sv)
+GATE_TEST ?= spmv_hand_fp32_4x4
+GATE_JOBS ?= 3
+
+gate:
+	@[ -n "$(FLOW_HOME)" ] || { echo "FLOW_HOME is not set"; exit 1; }
+	@rm -rf $(GATE_DIR); mkdir -p $(GATE_DIR)
+	@files="$$($(PYTHON) dv/run_tests.py --list-files rtl/common.f rtl/irz_spgemm.f) $(abspath dv/gate/irz_gate_top.sv)"; \
+	$(MAKE) -C $(FLOW_HOME) WORK_HOME=$(GATE_DIR) DESIGN_CONFIG=$(abspath syn/config.mk) IRZ_ROOT=$(CURDIR) \
+	  IRZ_TOP=irz_gate_top IRZ_VERILOG_FILES="$$files" SYNTH_BLACKBOXES=irz_block_array \
+	  SYNTH_CANONICALIZE_TCL=$(abspath dv/gate/irz_gate_synth.tcl) SYNTH_MEMORY_MAX_BITS=8192 $(GATE_NETLIST) \
+	  > $(GATE_DIR)/synth.log 2>&1 || { echo "FAIL  gate synthesis ($(GATE_DIR)/synth.log)"; exit 1; }
+	@sed 's/^\( *\)irz_block_array /\1irz_gate_array /' $(GATE_NETLIST) > $(GATE_DIR)/netlist.v
+	@$(MAKE) -s -k gate-reset gate-test
+
+# icarus reads the block array as the word-level verilog that yosys writes from its rtl
+gate-reset:
+	@files="$$($(PYTHON) dv/run_tests.py --list-files rtl/common.f rtl/arith/irz_block_array.f) dv/gate/irz_gate_array.sv"; \
+	yosys -q -l $(GATE_DIR)/array.log -p "$(ELAB_READ) $$files --top irz_gate_array; proc; opt_clean; bwmuxmap; \
+	  write_verilog -noattr $(GATE_DIR)/array.v" > /dev/null 2>&1 || { echo "FAIL  gate reset ($(GATE_DIR)/array.log)"; exit 1; }
+	@iverilog -g2012 -o $(GATE_DIR)/reset.vvp -s irz_gate_reset_tb $(GATE_DIR)/netlist.v $(GATE_DIR)/array.v \
+	  $(wildcard $(GATE_CELLS)/*RVT*.v) $(GATE_CELLS)/empty.v $(GATE_MACROS) dv/gate/irz_gate_reset_tb.v \
+	  > $(GATE_DIR)/reset.log 2>&1 && vvp -n $(GATE_DIR)/reset.vvp >> $(GATE_DIR)/reset.log 2>&1; \
+	if grep -qx PASS $(GATE_DIR)/reset.log && ! grep -q FAIL $(GATE_DIR)/reset.log; then echo "PASS  gate reset"; \
+	else echo "FAIL  gate reset ($(GATE_DIR)/reset.log)"; exit 1; fi
+
+# verilator takes the rtl of the block array as it is and the flow's flop models without udp tables
+gate-test:
+	@line="$$(grep -E '^$(GATE_TEST)( |$$)' dv/tests/top_tests.txt)"; [ -n "$$line" ] || { echo "no test $(GATE_TEST)"; exit 1; }; \
+	files="$$($(PYTHON) dv/run_tests.py --list-files rtl/common.f rtl/arith/irz_block_array.f dv/gate/files.f)"; \
+	verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-assign unique \
+	  -j $(GATE_JOBS) --top-module irz_gate_tb --Mdir $(GATE_DIR)/obj -o irz_gate_tb \
+	  -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 --output-split 20000 \
+	  $(GATE_DIR)/netlist.v $(filter-out %SEQ_RVT_TT_220101.v,$(wildcard $(GATE_CELLS)/*RVT*.v)) \
+	  $(GATE_CELLS)/dff.v $(GATE_CELLS)/empty.v dv/gate/irz_gate_flops.v $(GATE_MACROS) $$files \
+	  > $(GATE_DIR)/test_build.log 2>&1 || { echo "FAIL  gate test build ($(GATE_DIR)/test_build.log)"; exit 1; }; \
+	$(GATE_DIR)/obj/irz_gate_tb +verilator+rand+reset+2 $${line#* } > $(GATE_DIR)/test.log 2>&1; \
+	if [ "$$(grep -v '^- \|^$$' $(GATE_DIR)/test.log | tail -1)" = PASS ]; then echo "PASS  gate test $(GATE_TEST)"; \
+	else echo "FAIL  gate test $(GATE_TEST) ($(GATE_DIR)/test.log)"; exit 1; fi
 
 clean:
 	rm -rf $(BUILD)

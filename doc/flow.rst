@@ -45,10 +45,16 @@ Continuous integration runs ``make lint elab test coverage mutants formal`` thro
    * - ``synth TOP=<module>``
      - synthesis of one module through the reference flow, with its worst setup slack
      - ``build/synth-<module>/``
+   * - ``pnr [UNIT=<name>]``
+     - layout of each unit at the reduced configuration, run outside CI, with one table row per unit
+     - ``build/pnr-<name>/``
+   * - ``gate``
+     - reset check and one top-level test on the synthesized netlist, run outside CI
+     - ``build/pnr-gate/``
 
-Every target except ``synth`` prints one line per build, test, figure or row and ends with the line
-``N passed, N failed``. It exits with a non-zero status when anything failed. A check that cannot
-run (a missing file, a build error, a time-out) counts as failed.
+Every target except ``synth``, ``pnr`` and ``gate`` prints one line per build, test, figure or row
+and ends with the line ``N passed, N failed``. It exits with a non-zero status when anything failed.
+A check that cannot run (a missing file, a build error, a time-out) counts as failed.
 
 Shipped builds
 --------------
@@ -321,12 +327,13 @@ than the speed script would.
    * - input and output delay, minimum
      - 20 ps on every data port
    * - ``rst_ni``
-     - no input delay
+     - the same delays as a data input
    * - corners
      - WC (slow, setup) and BC (fast)
 
-The reset net is not buffered before placement, so ``rst_ni`` is left out of the input delays and
-only data pins are timed. Its recovery and removal checks belong to the layout run. After synthesis,
+Before placement ``rst_ni`` is an ideal input with no drive resistance, so its unbuffered net adds
+no delay and only the budget of the input delay is timed to the recovery and removal checks of the
+flops. After synthesis,
 ``syn/report_slack.tcl`` loads the netlist with the WC libraries only and reports the worst setup
 slack and total negative slack. The target then prints the cell count and area from the synthesis
 statistics, macros included.
@@ -480,7 +487,7 @@ macros included.
      - 417,737
      - 77,433
      - +1,051.5
-   * - irz_spmm_out
+   * - irz_spmm_out with its 40 lanes, before the lanes moved into irz_scale
      - ``make synth TOP=irz_spmm_out``
      - 1,079,981
      - 133,700
@@ -553,7 +560,172 @@ stage (``members_q``) through the choice of the next slot and the group buffer r
 ``prod_i`` of the unit, whose model requires that input 1,518.8 ps before the clock edge.
 
 The units above, with four block units and the array level, sum to about 9,888,900 cells and
-1,492,000 um2. The SpMV path is not in that sum, because its run was not completed.
+1,492,000 um2. The SpMV path is not in that sum, because its run was not completed. A run of the
+gather cache alone (``make synth TOP=irz_spmv_gather``), with its directory writes moved to the
+cycle after the grant, passed every ``check`` and was stopped after 86 minutes of CPU time in the
+ABC mapping of the flat directory module, on a machine shared with other runs. The shared scaling
+stage (``irz_scale``) and one SpMV unit have not been synthesized on their own yet.
+
+Layout
+------
+
+``make pnr`` lays out the units of ``irz_spgemm_top`` one after another with the stock OpenROAD
+flow on ASAP7, from ``syn/config.mk`` and ``syn/constraint.sdc``, the same files that ``make synth``
+uses. ``make pnr UNIT=<name>`` lays out one unit. The top is laid out unit by unit at the reduced
+configuration ``IrzTestCfg``, because the full design maps to about 9.9 million cells and the flow
+places and routes about 30,000 cells an hour, with 60,000 cells taking 18 GB. A
+unit that is still above 40,000 cells at ``IrzTestCfg`` is laid out by its submodules.
+
+The flow cannot pass a struct parameter to the top module, so each unit or submodule that takes
+``Cfg`` is laid out through a wrapper ``syn/wrap/irz_pnr_<name>.sv``, which fixes ``Cfg`` to
+``IrzTestCfg`` and passes every port through unchanged. The lanes of the block unit have no
+configuration and are laid out as they are. The RAM wrappers map to the same macros as in
+``make synth``. The flow floorplans at 40% core utilization with a placement density of 0.60 and
+a halo of 2 um around each macro. It repairs setup and hold at both corners after clock tree
+synthesis and again after global routing.
+
+After the flow ends, ``syn/pnr_report.tcl`` loads the final database with the extracted parasitics
+and writes ``build/pnr-<name>/pnr.rpt``. ``syn/pnr_table.py`` then prints one row per unit from that
+report and from the last iteration of the detailed router. A unit meets the layout checks when
+every signal net has a wire, the router leaves no DRC violation and neither setup nor hold slack is
+negative at WC or BC. A missing report, a missing figure or a line that cannot be parsed fails the
+target, as does a unit that misses a check.
+
+Units
+~~~~~
+
+``UNIT`` names the module without its ``irz_`` prefix. The B cache maps to 147,440 cells at
+``IrzTestCfg`` (its data array alone to 52,492 with 64 ``fakeram7_128x64`` macros), so it is laid
+out by its submodules, starting with the tag array, which holds the next-use search. The read
+engine holds one client per consumer and is laid out by its port, which holds the return banks and
+the ID table. A block unit does not change with ``Cfg`` and holds about 1.35 million cells, so its
+lanes are laid out one of each type.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``UNIT``
+     - Module laid out
+     - Cells after synthesis at ``IrzTestCfg``
+   * - ``bcache_tags``
+     - ``irz_bcache_tags``
+     - 28,724
+   * - ``rd_engine_port``
+     - ``irz_rd_engine_port``, one of four
+     - not measured
+   * - ``fma_fp32``, ``fma_fp64``, ``mac_int8``
+     - one lane of each type
+     - 10,096, 34,889, 1,205
+   * - ``meta_fetch``, ``accum``, ``gemm_feed``, ``cmd_proc``, ``wr_engine``, ``out_asm``,
+       ``spmm_src``, ``spmm_gather``, ``spmv_path``, ``convert``, ``vec_unit``
+     - the whole unit
+     - not measured
+
+The output assembler and the A feed are laid out with ``SYNTH_MEMORY_MAX_BITS=8192``, as in their
+synthesis runs.
+
+Port delays
+~~~~~~~~~~~
+
+Every input, ``rst_ni`` included, and every output has its own minimum and maximum delay, relative
+to ``clk_i`` at 2,780 ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Delay
+     - Maximum (ps)
+     - Minimum (ps)
+   * - input
+     - 560
+     - 20
+   * - output
+     - 560
+     - 20
+
+A unit port connects to a flop or to a short path of the neighbouring unit, so the maximum delay
+gives that side a fifth of the period. It leaves 2,220 ps for a path from an input to a flop or
+from a flop to an output, and 1,660 ps for a path from an input straight to an output. The minimum delay stands for a flop of the neighbour that drives the port directly,
+so hold is checked at BC with no margin from outside. The reset is timed like any input, because
+the flow buffers its net after placement, and its recovery and removal checks at the flops with
+asynchronous reset are part of the setup and hold slack.
+
+Layout results
+~~~~~~~~~~~~~~
+
+``syn/pnr_table.py`` prints the figures below, cells and area without fill and tap cells.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``UNIT``
+     - Cells
+     - Area (um2)
+     - Setup WC, BC (ps)
+     - Hold WC, BC (ps)
+     - Unrouted nets
+     - DRC
+   * - ``bcache_tags``
+     - not finished
+     -
+     -
+     -
+     -
+     -
+
+No unit has been laid out to the end of the flow, so ``make pnr`` does not yet pass. After global
+routing the tag array of the B cache held 31,668 instances, tap cells included, in 4,023.7 um2. Its
+worst setup slack was +535.0 ps and its worst hold slack +27.6 ps over both corners, estimated from
+the global routes. The other units have not been run.
+
+Gate-level simulation
+---------------------
+
+``make gate`` checks the synthesized netlist of ``irz_spgemm_top`` at ``IrzTestCfg``. At that
+configuration the top still holds four block units of 64 FP32 and 16 FP64 lanes each, about 1.35
+million cells per unit, which the flow cannot map in the time available here. The block array
+(``irz_block_array``) is therefore kept out of the netlist as a black box and simulated from its
+RTL. Every other unit of the top and the reset synchronizer are gates, and the RAM macros are
+instances of their simulation models.
+
+``dv/gate/irz_gate_top.sv`` sets ``Cfg`` to ``IrzTestCfg``, turns the AXI port arrays into packed
+vectors and also brings out the control outputs as single bits, because Icarus cannot read
+``irz_pkg``. The flow synthesizes it with ``syn/config.mk`` and ``SYNTH_BLACKBOXES =
+irz_block_array``. ``dv/gate/irz_gate_synth.tcl`` gives the black box a nominal cost, which the
+flow's hierarchy selection needs for every instance. In the netlist the black box is renamed to
+``irz_gate_array`` (``dv/gate/irz_gate_array.sv``), which unpacks the flat ports and instantiates
+the RTL of the block array at ``IrzTestCfg``. The RAM macros are simulated with the models of
+``dv/unit/common_macros/``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Simulator
+     - Sources
+     - Passes when
+   * - reset (``make gate-reset``)
+     - Icarus Verilog
+     - netlist, the ``*RVT*.v`` and ``empty.v`` cell models of the flow, and the block array as the
+       word-level Verilog that Yosys writes from its RTL
+     - every control output (ARVALID, RREADY, AWVALID, WVALID, BREADY, PREADY, PSLVERR, ``irq_o``)
+       is known at the end of reset and in each of the 32 cycles after it
+   * - top-level test (``make gate-test``)
+     - Verilator
+     - netlist, the combinational cell models and ``dff.v`` of the flow, the two other flops of
+       ``dv/gate/irz_gate_flops.v`` and the block array RTL
+     - the test ``GATE_TEST`` of ``dv/tests/top_tests.txt`` (``spmv_hand_fp32_4x4`` by default)
+       prints ``PASS`` with the testbench ``dv/gate/irz_gate_tb.sv``
+
+In Icarus every net and flop starts at x and ``rst_ni`` is low from the first clock edge, with all
+inputs at zero. Verilator is two-state and cannot read the flow's sequential cells, whose tables are
+user-defined primitives, so the test runs there from random initial state, as ``make test`` does.
+The gate testbench uses the host and memory models of ``dv/tb/`` and checks that the AXI and APB
+control outputs stay low in reset. It leaves out the cover points and the probes of ``dv/tb/``,
+which reach into the RTL hierarchy.
+
+Neither check has run yet, because the synthesis of ``irz_gate_top`` has not finished. Until it has,
+the gate-level requirement is unmet.
 
 Continuous integration
 ----------------------

@@ -1,6 +1,5 @@
 set clk_name core_clock
 set clk_port_name clk_i
-set rst_port_name rst_ni
 set clk_period 2780
 
 # port budgets in ps
@@ -12,9 +11,8 @@ set output_delay_min 20
 set clk_port [get_ports $clk_port_name]
 create_clock -name $clk_name -period $clk_period $clk_port
 
-# rst_ni is left unconstrained because its net is not buffered before placement, and a delay on
-# it would only report the fanout of one unbuffered pin
-set data_inputs [delete_from_list [all_inputs] [get_ports [list $clk_port_name $rst_port_name]]]
+# rst_ni is timed like any other input, because the flow buffers its net after placement
+set data_inputs [delete_from_list [all_inputs] $clk_port]
 set_input_delay -max $input_delay_max -clock $clk_name $data_inputs
 set_input_delay -min $input_delay_min -clock $clk_name $data_inputs
 set_output_delay -max $output_delay_max -clock $clk_name [all_outputs]

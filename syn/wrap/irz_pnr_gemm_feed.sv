@@ -1,0 +1,71 @@
+module irz_pnr_gemm_feed #(
+    localparam irz_pkg::irz_cfg_t Cfg = irz_pkg::IrzTestCfg
+) (
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  logic                                        cmd_start_i,
+    input  irz_pkg::irz_cmd_t                           cmd_i,
+    input  logic                                        kill_i,
+    output logic                                        idle_o,
+    input  logic                                        aload_valid_i,
+    output logic                                        aload_ready_o,
+    input  irz_pkg::irz_gemm_aload_t                    aload_i,
+    input  logic                                        feed_valid_i,
+    output logic                                        feed_ready_o,
+    input  irz_pkg::irz_gemm_feed_t                     feed_i,
+    input  logic                                        bblk_valid_i,
+    output logic                                        bblk_ready_o,
+    input  irz_pkg::irz_gemm_bblk_t                     bblk_i,
+    output logic                                        a_rd_req_valid_o,
+    input  logic                                        a_rd_req_ready_i,
+    output irz_pkg::irz_rd_req_t                        a_rd_req_o,
+    input  logic                                        a_rd_rsp_valid_i,
+    output logic                                        a_rd_rsp_ready_o,
+    input  irz_pkg::irz_rd_rsp_t                        a_rd_rsp_i,
+    output logic                                        grp_valid_o,
+    input  logic                                        grp_ready_i,
+    output irz_pkg::irz_grp_load_t                      grp_o,
+    output logic                     [Cfg.NumUnits-1:0] bjob_valid_o,
+    input  logic                     [Cfg.NumUnits-1:0] bjob_ready_i,
+    output irz_pkg::irz_bjob_t                          bjob_o          [Cfg.NumUnits],
+    output logic                                        wctl_valid_o,
+    input  logic                                        wctl_ready_i,
+    output irz_pkg::irz_gemm_wctl_t                     wctl_o
+);
+
+  irz_gemm_feed #(
+      .Cfg(Cfg)
+  ) u_gemm_feed (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cmd_start_i     (cmd_start_i),
+      .cmd_i           (cmd_i),
+      .kill_i          (kill_i),
+      .idle_o          (idle_o),
+      .aload_valid_i   (aload_valid_i),
+      .aload_ready_o   (aload_ready_o),
+      .aload_i         (aload_i),
+      .feed_valid_i    (feed_valid_i),
+      .feed_ready_o    (feed_ready_o),
+      .feed_i          (feed_i),
+      .bblk_valid_i    (bblk_valid_i),
+      .bblk_ready_o    (bblk_ready_o),
+      .bblk_i          (bblk_i),
+      .a_rd_req_valid_o(a_rd_req_valid_o),
+      .a_rd_req_ready_i(a_rd_req_ready_i),
+      .a_rd_req_o      (a_rd_req_o),
+      .a_rd_rsp_valid_i(a_rd_rsp_valid_i),
+      .a_rd_rsp_ready_o(a_rd_rsp_ready_o),
+      .a_rd_rsp_i      (a_rd_rsp_i),
+      .grp_valid_o     (grp_valid_o),
+      .grp_ready_i     (grp_ready_i),
+      .grp_o           (grp_o),
+      .bjob_valid_o    (bjob_valid_o),
+      .bjob_ready_i    (bjob_ready_i),
+      .bjob_o          (bjob_o),
+      .wctl_valid_o    (wctl_valid_o),
+      .wctl_ready_i    (wctl_ready_i),
+      .wctl_o          (wctl_o)
+  );
+
+endmodule
