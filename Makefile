@@ -187,15 +187,15 @@ else
 	grep -E "^ +[0-9]+ +[0-9.E+]+ +cells$$|Chip area" $(SYNTH_DIR)/reports/asap7/$(TOP)/base/synth_stat.txt | tail -2
 endif
 
-# layout of each unit at the reduced configuration, one after another; a unit with a wrapper in
-# syn/wrap/ is laid out through it, a unit without configuration directly
+# layout of each unit at the reduced configuration, one after another; slang takes the struct
+# parameter Cfg from the top-level override, and a unit without Cfg ignores it
 PNR_UNITS := bcache_tags rd_engine_port fma_fp32 fma_fp64 mac_int8 meta_fetch accum gemm_feed \
              cmd_proc wr_engine out_asm spmm_src spmm_gather spmv_path convert vec_unit
 PNR_CORES ?= 3
-pnr_top = $(if $(wildcard syn/wrap/irz_pnr_$(1).sv),irz_pnr_$(1),irz_$(1))
 pnr_list = $(firstword $(wildcard rtl/*/irz_$(1).f) $(shell grep -l -x -F '$(wildcard rtl/*/irz_$(1).sv)' rtl/*/*.f))
 pnr_flow = $(MAKE) -C $(FLOW_HOME) WORK_HOME=$(abspath $(BUILD)/pnr-$(1)) DESIGN_CONFIG=$(abspath syn/config.mk) \
-           IRZ_ROOT=$(CURDIR) IRZ_TOP=$(call pnr_top,$(1)) NUM_CORES=$(PNR_CORES) $(PNR_MEMORY_$(1))
+           IRZ_ROOT=$(CURDIR) IRZ_TOP=irz_$(1) NUM_CORES=$(PNR_CORES) $(PNR_MEMORY_$(1)) \
+           VERILOG_TOP_PARAMS="Cfg irz_pkg::IrzTestCfg"
 # a four-entry register array of 1,068 or 1,089 bits is over the flow's limit for inferred memories
 PNR_MEMORY_out_asm := SYNTH_MEMORY_MAX_BITS=8192
 PNR_MEMORY_gemm_feed := SYNTH_MEMORY_MAX_BITS=8192
@@ -210,8 +210,7 @@ pnr:
 pnr-one-%:
 	@[ -n "$(call pnr_list,$*)" ] || { echo "no file list holds irz_$*"; exit 1; }
 	@rm -rf $(BUILD)/pnr-$*; mkdir -p $(BUILD)/pnr-$*
-	@files="$$($(PYTHON) dv/run_tests.py --list-files rtl/common.f $(call pnr_list,$*)) \
-	  $(abspath $(wildcard syn/wrap/irz_pnr_$*.sv))"; \
+	@files="$$($(PYTHON) dv/run_tests.py --list-files rtl/common.f $(call pnr_list,$*))"; \
 	$(call pnr_flow,$*) IRZ_VERILOG_FILES="$$files" > $(BUILD)/pnr-$*/flow.log 2>&1 && \
 	$(call pnr_flow,$*) IRZ_VERILOG_FILES="$$files" RUN_SCRIPT=$(abspath syn/pnr_report.tcl) run \
 	  > $(BUILD)/pnr-$*/pnr.rpt 2>&1

@@ -194,8 +194,9 @@ column says whether that test exists in this repository today.
        unit, each held about 442 cycles under in-order return) give about 0.79. The 80% target needs
        0.771. The index quota (8 per port, about 0.83) is next. Raising one bound alone gains little.
      - serious (target missed)
-     - Both bounds are to be raised above 0.85 together, within 128 IDs per port and in-order return
-       to each consumer: more contexts per unit, a shorter ID hold, and a larger index quota taken
-       from clients that SPMV leaves idle.
-     - ``make perf``, test ``spmv_perf_fp32_8192`` (present, failing: see the known issues), with the
-       per-unit stall breakdown that the testbench prints for it.
+     - The bounds were raised together, within 128 IDs per port and in-order return to each
+       consumer: 32 contexts per unit with a pick from registered state, an ID freed at the last beat
+       of its burst with the data held in a reorder slot allocated apart from the ID, 11 index IDs
+       taken from the row pointer client, and a deeper index tag queue.
+     - ``make perf``, test ``spmv_perf_fp32_8192`` (present, passing at 83.0%), with the per-unit
+       stall breakdown that the testbench prints for it.

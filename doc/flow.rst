@@ -576,10 +576,9 @@ configuration ``IrzTestCfg``, because the full design maps to about 9.9 million 
 places and routes about 30,000 cells an hour, with 60,000 cells taking 18 GB. A
 unit that is still above 40,000 cells at ``IrzTestCfg`` is laid out by its submodules.
 
-The flow cannot pass a struct parameter to the top module, so each unit or submodule that takes
-``Cfg`` is laid out through a wrapper ``syn/wrap/irz_pnr_<name>.sv``, which fixes ``Cfg`` to
-``IrzTestCfg`` and passes every port through unchanged. The lanes of the block unit have no
-configuration and are laid out as they are. The RAM wrappers map to the same macros as in
+The flow sets ``Cfg`` of the unit to ``IrzTestCfg`` through its top-level parameter override
+(``VERILOG_TOP_PARAMS``), which slang takes for a struct parameter. The lanes of the block unit have
+no configuration and ignore the override. The RAM wrappers map to the same macros as in
 ``make synth``. The flow floorplans at 40% core utilization with a placement density of 0.60 and
 a halo of 2 um around each macro. It repairs setup and hold at both corners after clock tree
 synthesis and again after global routing.

@@ -83,8 +83,9 @@ the configuration parameter ``Cfg``:
      output wr_req_t  axi_wr_req_o[2],
      input  wr_rsp_t  axi_wr_rsp_i[2],
      output logic     irq_o
-   ); The C register header
-``sw/include/irz_regs.h`` carries the register map and the descriptor and record layouts.
+   );
+
+The C register header ``sw/include/irz_regs.h`` carries the register map and the descriptor and record layouts.
 
 AXI usage
 ~~~~~~~~~

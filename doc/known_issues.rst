@@ -12,12 +12,13 @@ Features not in this build
 
    * - Item
      - Reason
-   * - ``make pnr``
-     - Not run. No layout, routed netlist or gate-level test exists for this build.
-   * - Formal proofs not written
-     - The command queue rings (one record per committed descriptor, in order), the accumulator's
-       hazard tracker and the B cache's pinning have no SymbiYosys proof. They are checked by
-       assertions and tests in simulation only.
+   * - ``make pnr``, ``make gate``
+     - Not complete. Only the B cache tag array has been taken as far as detailed routing (after
+       global route, setup +535.0 ps and hold +27.6 ps over both corners). The other units, the
+       rest of the B cache and the read engine have not been laid out. The netlist of the top at
+       ``IrzTestCfg`` has not finished synthesis, so neither the reset check nor the gate-level test
+       has run. The block array is RTL, not gates, in both checks, because its four block units map
+       to about 5.4 million cells.
 
 Targets
 -------
@@ -29,15 +30,9 @@ Targets
      - Status
    * - SPMV FP32, 8,192 square from scipy.sparse.random at density 0.5%, at least 80% of peak read
        beats useful
-     - Missed. The design in this build reaches 72.1% (119,263 cycles, ``make perf``, test
-       ``spmv_perf_fp32_8192``, listed in ``dv/tests/known_failing.txt``), bit-exact. Three designs
-       have been tried. A third design gave each row context a second row record, so that it fetches
-       the next row's indices and first A blocks while its current row runs, and made a context
-       eligible three cycles before its sum returns. It raised the SpMV unit testbench from 105,620
-       to 95,042 cycles at 300 to 400 cycles of latency, but reached only 69.8% (123,309 cycles) at the
-       top level, so it was not adopted. The unit figure falls steeply with memory latency, which
-       points to the A bursts and staging words in flight per unit (24 IDs per port and 32 staging
-       words per context) rather than to row starts.
+     - Met: 83.0% (103,695 cycles, ``make perf``, test ``spmv_perf_fp32_8192``), bit-exact. The 85%
+       aim is missed by 2,482 cycles. The stall counts show the shared reorder slots of the A
+       channels as the next limit (doc/spmv.rst, Throughput budget).
    * - SPGEMM FP32 banded 4,096 square, block units at least 70% busy
      - Met: 74.7% (27,672 cycles, ``make perf``, test ``spgemm_perf_fp32_banded_4096``).
    * - CONVERT CSR to BCSR4, at least one nonzero per cycle
@@ -54,10 +49,6 @@ Weaknesses
 
    * - Item
      - Reason
-   * - SpGEMM path at reduced sizes
-     - The metadata fetcher and the dispatcher take the accumulator half H from irz_pkg (2,048 or
-       1,024 blocks), while the accumulator takes it from ``Cfg.AccumBlocks``. The two agree at the
-       default configuration only, and the top is never run at ``IrzTestCfg``.
    * - Panel passes
      - Each panel pass reads every B row of its row twice, once to find the in-panel range and the
        next pass base, and once for the in-panel columns, and the row scan waits for the base before
@@ -80,10 +71,10 @@ Weaknesses
      - The valid and filled bits, pin counts and recency matrices are about 15,800 flops at the
        default size. Tags and keys are in RAM macros.
    * - SpMV path synthesis
-     - The SpMV path has no slack, cell count or area. Its first run stopped in the flow's ``check``
-       pass after more than an hour, on multiplexers of up to 25,600 bits in the gather directory. The
-       directory now keeps its flops per line and per set, and the second run passed every ``check``
-       but was stopped in ABC technology mapping of the scaling lanes at the end of the working time.
+     - The SpMV path, the gather cache, the shared scaling stage and one SpMV unit have no slack, cell
+       count or area. A gather run passed every ``check`` and was stopped after 86 minutes of CPU time
+       in ABC on the flat directory module, on a loaded machine. The staging RAM is now 4 x 64 KB
+       (32 contexts of 32 words per unit) and is not synthesized.
    * - Output assembler and dispatcher flop arrays
      - Each holds one four-entry flop array just over the flow's 4,096-bit memory limit (the value
        queue, 4 x 1,089, and the held jobs, 4 x 1,068), so their synthesis runs raise the limit to
@@ -113,24 +104,34 @@ Weaknesses
        256 FMA lanes are still checked 256 times. A run on the whole top took 6.6 minutes and 3.4 GB
        on a lightly loaded machine.
    * - Cover points not hit
-     - Ten of the 194 cover points of the top-level testbench are not hit by ``make test`` and are
-       listed in ``dv/tests/known_failing.txt``. No test fills all 128 read IDs of a port, resets
-       during a data write, changes a weight while descriptors are pending or returns SLVERR on a data
-       write of port 0. BOUNDS is not reachable at the ports, and B responses cannot return out of
-       order with one AWID per port.
+     - Four of the 191 cover points of the top-level testbench (``cp_rd<p>_ids_128``) are not hit and
+       are listed in ``dv/tests/known_failing.txt``. No command holds more than 96 read IDs of a port
+       at once: at 3,000 cycles of read latency DOT, AXPY and SPMM reach 96, CONVERT 50, SPMV 48 and
+       SPGEMM 41. Only SPMV with beta has client quotas that sum to 128, and its staging and index
+       lead never put every client at its quota together. The read engine's bounded proof reaches a
+       full ID table at its reduced size (``rd_engine_reach``).
+   * - Output region check in the testbench
+     - The AW check accepts a write into the region of any descriptor whose record has not arrived,
+       because the running command cannot be told apart from pending ones at the ports. The guard
+       beats of each case cover the rest.
+   * - Read ID reuse
+     - The testbench checks that no ARID is reused while its burst is outstanding, but not the
+       three-cycle gap after RLAST that the interface specification states.
    * - Simulation time with coverage
      - ``make test`` builds with coverage, which slows simulation most in testbenches with wide
        generate loops, such as the gather directory's per-line logic in the SpMV unit testbench.
    * - Bounded formal proofs
      - The read engine proof is bounded at 13 cycles, the write engine's at 14 cycles and its byte
-       region proof at 10 cycles, because abc pdr did not finish within the time of ``make formal``.
-       The depths carry a four-beat burst through, but wrap no staging buffer and fill no queue. The
-       read engine's return bound (a burst at the head of a ready client returns within
-       NumClients + 8 cycles) is checked in simulation only.
-   * - Write bursts without strobes
-     - The region check of the write engine looks at strobed bytes only, so a burst whose strobes
-       are all zero is issued even when its address lies outside the region. Nothing is written, but
-       the address leaves the block.
+       region proof at 10 cycles, because each further BMC frame takes two to three times as long
+       and ``abc pdr`` does not close them. Within those depths the read engine fills its ID table
+       and reorder slots and reuses an ID and a slot, and the write engine fills its burst slots and
+       B tag queue. The write engine's 32-beat staging buffer and 8-entry AW queue are fixed in its
+       package, and neither fills nor wraps. No read client output queue fills, and the return bound
+       is not reached. These cases are checked in simulation only.
+   * - Formal scope of the accumulator and B cache
+     - ``accum_drain`` runs FP32 SPGEMM with all sums zero, and ``bcache_tags`` covers the B cache
+       directory only. SPMM and FP64 drains, the fill order queues, the data banks and the delivery
+       walk are checked in simulation only.
    * - Block array group buffers
      - The two group buffers of the block array (2 x 16 x 1,033 bits) are flops outside a RAM
        wrapper, read by four 32-to-1 multiplexers. They pass synthesis as a packed array, not as an
@@ -144,10 +145,13 @@ Weaknesses
        configuration is not affected.
    * - Read engine model check
      - The Murphi model leaves out error responses, per-bank arbitration and cycle timing, and runs
-       close to its five-minute limit on a loaded machine.
+       close to its five-minute limit on a loaded machine. The model
+       treats an ID and its reorder slot as one resource, so the release of an ID at its last beat,
+       before its data is read, is not model-checked.
    * - SpMV path timing
-     - Not timed. The gather directory does a four-port read-modify-write of its sets in one cycle,
-       and a context can be picked in the cycle its sum returns.
+     - Not timed. The gather directory writes its grants in the cycle after the lookup and the
+       context pick uses registered state only, but no synthesis of the path has reached timing. The
+       32-way context arbiters and the read engine's slot pool are untimed too.
    * - SpMV path unit testbench
      - It uses a behavioral block array with integer-valued data, so rounding is checked only at the
        top level against the reference model.
@@ -167,20 +171,15 @@ Weaknesses
        by the 32 index requests in flight. The dense B gather reads every B strip again for each A
        block (no B reuse across A rows), and narrow strips (n of 4) reach 0.22 blocks per cycle. The
        specification sets no SPMM figure.
-   * - Repeated scaling code
-     - The SPMM scaling stage repeats the lane delay and alpha and beta scaffolding of the SpMV scaling
-       stage instead of sharing one module with it (``duplicates`` lists 17 runs between the two).
    * - Macro test of the 64 x 64 register file
      - The RAM wrappers keep RAMs of 4,096 bits or less in flops, so the ``common_macros`` testbench's
        64 x 64 shape no longer reaches ``fakeregfile_64x64``, which is exercised only through padded
        shapes.
-   * - SPMM scaling stage
-     - The stage has 40 FMA lanes (about two thirds of its 1.08 million cells), writes single-beat
-       bursts, and reads old C through RdYOld's quota of 8 IDs per port, so beta runs below one block
-       per cycle (0.49 in its testbench). FP64 takes one element row per cycle.
-   * - SPMM reads of B past the address space
-     - The descriptor check does not bound the extent of dense B, so a B whose rows reach past 2^64
-       reads wrapped addresses.
+   * - Scaling stage
+     - The stage shared by SPMV and SPMM (``irz_scale``) has 40 FMA lanes, of which SPMV uses the
+       eight of group 0. SPMM writes single-beat bursts and reads old C through RdYOld's quota of 8
+       IDs per port, so beta runs below one block per cycle (0.49 in its testbench). FP64 takes one
+       element row per cycle.
    * - BCSR4 to CSR throughput
      - Every block row is read once per element row, as the specification allows, and the rate is set
        by the 256-beat value buffer: 0.63 blocks per pass per cycle in FP32 and 0.48 in FP64 at 300 to
@@ -192,3 +191,19 @@ Weaknesses
      - DOT of 2^20 + 3 elements runs about 3.1 million cycles (24 minutes of simulation), so it and
        the FP64, FP32 and BF16 AXPY cases of that length run in ``make perf``, outside CI. CI runs the
        INT8 AXPY of that length and the 2^31 lengths only up to an abort.
+   * - Read errors in the command streams
+     - The streams of ``dv/model/gen_stream.py`` place SLVERR and DECERR only on beats that every run
+       of the command must read. An error on a beat that a command may read but need not, where
+       either outcome is permitted, is covered only by the directed SPGEMM cases.
+   * - Aborts in the command streams
+     - The streams abort only queues whose descriptors are all pending (disabled or halted), because
+       the outcome of an abort that meets a running command depends on timing. Aborts of a running
+       command are covered by the directed abort cases only.
+   * - Command processor proof scope
+     - ``cmd_queue`` proves queues 0 and 1 with completion rings of at most 4 slots and leaves out the
+       APB block, the descriptor RAM and the descriptor check. The weighted round robin order, halt
+       timing, interrupts and the error register are checked in simulation only.
+   * - Output assembler proof scope
+     - ``out_asm`` and the packer proofs stop at the packers and the value queue. The output register,
+       its choice among row pointer, column index and value beats, and the second beat of an FP64 value
+       block are checked in simulation only.

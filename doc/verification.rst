@@ -545,7 +545,7 @@ required at 1.0 and FP64 reported), and the long correctness cases ``dot_perf_fp
 minutes of simulation and so run outside CI.
 
 Descriptor check and write addresses
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each ``descriptor_check_<command>`` case (SPMV, SPMM, SPGEMM, SYMBOLIC, DOT, AXPY and both CONVERT
 directions) starts from a descriptor that runs and posts it once for every bound of the descriptor
@@ -838,170 +838,8 @@ Formal
 
 ``make formal`` runs SymbiYosys on every ``dv/formal/<unit>/<proof>.sby``, two proofs at a time,
 and prints one ``PASS`` or ``FAIL`` line per proof. A proof that ends undecided, runs past
-``FORMAL_TIMEOUT`` (240 seconds) or cannot start because a tool is missing fails the target. The whole
-target took about two minutes on two cores. The times in the table below are the processor time of
-each proof.
-
-Each proof wraps one unit in a small harness. The harness drives every input of the unit from free
-inputs, restricts them with assumptions that restate the unit's input rules, and checks the
-properties with immediate assertions under ``FORMAL``, which is what ``read_slang`` accepts. The RTL
-is read with ``SYNTHESIS`` defined, so its own concurrent assertions are not part of the proofs.
-Every proved property also exists as a concurrent assertion at the end of the RTL module, so it is
-checked in every Verilator testbench that contains the module. In both forms the assertions compare
-the unit against a reference of what entered it (a queue in simulation, sequence numbers or watched
-entries in the proofs), never against the unit's own state.
-
-Every harness starts in reset and may assert reset again in any later cycle.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 14 26 30 14 16
-
-   * - Proof
-     - Unit and size
-     - Properties
-     - Engine
-     - Result
-   * - ``fifo``
-     - ``irz_fifo`` with 1, 2, 3 and 4 entries
-     - order kept, nothing lost or repeated, count equal to pushes minus pops, ready exactly when
-       not full, valid exactly when not empty, output held while stalled, flush empties
-     - ``abc pdr``
-     - unbounded, 6 s
-   * - ``fifo_ram``
-     - ``irz_fifo_ram`` with 4 and 5 entries
-     - as ``fifo``, and an entry is shown at most 2 cycles after the queue stops being empty
-     - ``abc pdr``
-     - unbounded, 22 s
-   * - ``skid``
-     - ``irz_skid``
-     - order kept, nothing lost or repeated, at most 2 entries, ready exactly when the skid entry
-       is free, output held while stalled
-     - ``abc pdr``
-     - unbounded, under 1 s
-   * - ``rd_engine``
-     - ``irz_rd_engine`` with 2 ports, 2 IDs per port and 2 clients, each with a quota of 1 ID per
-       port, bursts of 1 to 4 beats, kill, SLVERR
-     - see below
-     - ``abc bmc3``
-     - bounded, 13 cycles from reset, about 50 s
-   * - ``wr_engine``
-     - ``irz_wr_engine`` with 1 port, 2 clients and 4 bursts outstanding, no records, kill
-     - AW form and region, W beat count, W after AW, kill and idle, reset (see below)
-     - ``abc bmc3``
-     - bounded, 14 cycles from reset, about 30 s
-   * - ``wr_engine_region``
-     - as ``wr_engine``
-     - as ``wr_engine``, and every strobed byte inside the burst's region
-     - ``abc bmc3``
-     - bounded, 10 cycles from reset, about 30 s
-
-The entries of the queue proofs carry their push number as data (one bit wider than the count), so
-a lost, repeated or reordered entry shows at the output.
-
-In the read engine proof the harness is the memory and both clients. The memory answers any owed
-burst of either ID of a port in any cycle, so IDs reorder and bursts interleave, and it may return
-SLVERR on any beat. It returns the beat address as data. The request address carries the client, the
-beat position and two watch bits: the harness marks one accepted request freely (a) and the next
-request of the same client (b). Because a is any request, the properties below hold for every
-burst.
-
-* Every beat is returned to the client that requested it.
-* A watched burst is returned once, after all its beats arrived, with its beats in address order,
-  ``last`` on beat ``len`` only, and ``err`` on every beat when any of its beats had SLVERR.
-* No beat of b is returned before the last beat of a, so bursts of one client return in request
-  order and none is lost or repeated.
-* No ARID is reused while the memory still owes beats on it, every AR is well formed and held while
-  stalled, and RREADY is high in every cycle after the first cycle out of reset.
-* While ``idle_o`` is high, the memory owes nothing and no watched burst is outstanding.
-* While reset is asserted, every ready and valid output is low.
-* Once a is returned and every beat of b has arrived, b is returned within 10 cycles while the
-  client is ready.
-
-The proof assumes what the engine's users guarantee: requests stay inside a 256-byte granule and are
-held until taken, and ``kill_i`` falls only after ``idle_o`` was high. The concurrent assertions at
-the end of ``irz_rd_engine`` check the same properties on every burst of every client against a
-model of the bursts in flight, with a return bound of ``NumClients + 8`` cycles.
-
-In the write engine proofs the harness is both clients, the command's region table and the AXI
-slave. Every field of a client beat is free, except that its region index is repeated in address bits
-61 and 60, so the region a burst was checked against can be found again from its AWADDR. The region
-table is free and changes only in reset or while ``kill_i`` and ``idle_o`` are both high. The slave
-takes W beats only of a burst whose AW it has taken, holds at most two such bursts and returns B,
-with any response, only for bursts it has whole. One byte lane, chosen freely and held for the whole
-trace, is watched, so the region property holds for every lane. The staging RAM wrapper is replaced
-by a model that keeps the low 65 bits of each word (the strobes and ``last`` of a beat, all of a B
-tag). The data bits above them reach no checked signal and read back as zero.
-
-* Every AW is an aligned INCR burst of 64-byte beats, AWLEN is at most 3, the burst stays inside
-  one 256-byte granule, and its region is valid.
-* WLAST is set on beat AWLEN of each burst and on no other beat.
-* No W beat is presented before its AW is queued, and WVALID is high within 4 cycles whenever a
-  taken AW still owes W beats, so a kill never leaves an AW without its W beats.
-* While ``idle_o`` is high, no AW or W is presented, no taken AW owes W beats and no B is owed.
-* While reset is asserted, every client ready, AWVALID and WVALID is low.
-* In ``wr_engine_region`` only: when a W beat strobes the watched byte, the byte address lies
-  between the base and the limit of the burst's region.
-
-``kill_i`` is free and falls only after ``idle_o`` was high. The bind module
-``irz_wr_engine_port_sva`` in ``dv/formal/wr_engine`` carries the concurrent form and is compiled
-into the write engine testbench. On every port it keeps the committed bursts in AW order and in W
-order and checks that every AW is the next committed burst, every strobed byte of a data beat is
-inside the region that burst was checked against, each burst has AWLEN + 1 W beats, W follows a
-taken AW within 4 cycles, and no data burst is open while the port is idle.
-
-Not proved
-~~~~~~~~~~
-
-* The read engine proof is bounded. ``abc pdr`` did not close it in a 12-minute run, and a BMC depth
-  of 14 takes several minutes. Thirteen cycles cover the first bursts after reset, about four cycles
-  past the first returned beat, so the return bound is not reached within the depth and is checked in
-  simulation only.
-* The error event (``err_valid_o``, ``err_o``), the quota counts, memory protocol errors and
-  progress of the request side are not part of the proof.
-* The write engine proofs are bounded. ``abc pdr`` did not close the properties without the
-  region check in a 3-minute run. With the region check each further BMC frame takes about three
-  times as long as the one before, so ``wr_engine_region`` stops at 10 cycles. That depth covers the first
-  bursts after reset, up to the first W beat of a 4-beat burst. ``wr_engine`` leaves the region
-  check out and reaches 14 cycles, which carries a 4-beat burst through its last W beat. Neither
-  depth wraps the 32-beat staging buffer or fills the AW queue. Those cases and bursts after the
-  first few are checked in simulation only.
-* Records, the second port, the error event and W beats taken before their AW are not part of
-  the write engine proofs.
-* The command queue rings have no proof yet.
-
-Each proof was shown to fail on a copy of the RTL with a one-line fault:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Proof
-     - Fault
-     - Result
-   * - ``fifo``
-     - ``pop`` without ``out_valid_o``
-     - fails
-   * - ``fifo_ram``
-     - RAM read issued when the output stage is full
-     - fails
-   * - ``skid``
-     - skid entry dropped when the main register frees
-     - fails
-   * - ``rd_engine``
-     - kill frees every ID at once
-     - fails in cycle 5
-   * - ``rd_engine``
-     - every beat read from reorder bank 0
-     - fails in cycle 12
-   * - ``wr_engine_region``
-     - region limit compared with the lowest strobed byte of a beat instead of the highest
-     - fails in cycle 7
-   * - ``wr_engine``
-     - the kill marker staged as a beat, so a cut burst is committed
-     - fails in cycle 6
-   * - ``wr_engine``
-     - ``last`` staged as 1 on every beat
-     - fails in cycle 8
+``FORMAL_TIMEOUT`` (240 seconds) or cannot start because a tool is missing fails the target. The proofs, their sizes, depths and planted faults are described in
+doc/formal.rst.
 
 Coverage
 --------

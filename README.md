@@ -52,14 +52,16 @@ ascending k, round-to-nearest-even), so they never depend on memory timing.
   blocks with hazard tracking and forwarding, and column panels for wide C rows.
 - SPMM (C = alpha A B + beta C with dense B and C, leading dimensions ldb and ldc) in the same four
   types, through the SpGEMM dispatcher, block units and accumulator with one-row windows, a dense B
-  block gather and a scaling stage that writes dense C rows with strobed edge beats.
+  block gather and the scaling stage of SPMV, which writes dense C rows with strobed edge beats.
 - CONVERT from CSR to BCSR4 (four element rows merged at one block per cycle, writes spread over both
   write ports) and from BCSR4 to CSR (zero elements dropped), with cap, OVERFLOW and row pointer and
   index checks.
 - DOT (one chain over the vector, limited by the sum path) and AXPY (one 64-byte beat of x and y per
   cycle) in the vector unit.
-- Read engine with 128 IDs per port, reorder buffers and in-order return per client. Write engine with
-  output-region checks and a separate completion-record channel.
+- Read engine with 128 IDs per port, each freed when the last beat of its burst lands, reorder slots
+  held apart from the IDs until the client takes the data, and in-order return per client. Write
+  engine with output-region checks that let no AW leave outside its region, and a separate
+  completion-record channel.
 - Block multiply array with FP32, FP64, BF16 and INT8 lanes.
 
 Every opcode of the specification is present. See `doc/known_issues.rst` for missed targets and
@@ -72,6 +74,7 @@ weaknesses.
 | doc/interface.rst | ports, registers, descriptors, records, formats, numerics, ordering |
 | doc/design_review.rst | faults found in the plan, their fixes and covering tests |
 | doc/verification.rst | testbench, reference model, test plan |
+| doc/formal.rst | formal proofs, their sizes and depths, and the faults planted to check them |
 | doc/known_issues.rst | missing features, failing tests, missed targets |
 | doc/cmd_proc.rst, doc/rd_engine.rst, doc/wr_engine.rst, doc/arith.rst, doc/spmv.rst | units of the SPMV path and the shared units |
 | doc/spgemm.rst, doc/gemm_scan.rst, doc/gemm_merge.rst, doc/bcache.rst, doc/gemm_feed.rst, doc/accum.rst | the SpGEMM path and its units |
@@ -96,7 +99,7 @@ Each figure names the make target that measured it. Targets are those of the req
 
 | figure | result | target | measured by |
 |---|---|---|---|
-| SPMV FP32, 8,192 square, density 0.5%, useful read beats over 4 x cycles | 72.1% (119,263 cycles), missed | at least 80% | `make perf` (test `spmv_perf_fp32_8192`) |
+| SPMV FP32, 8,192 square, density 0.5%, useful read beats over 4 x cycles | 83.0% (103,695 cycles) | at least 80% | `make perf` (test `spmv_perf_fp32_8192`, which also prints the stall counts of each SpMV unit) |
 | SPGEMM FP32, A x A, banded 4,096 square with 32 diagonals, block units busy (PERF_BUSY / 4 PERF_CYCLES) | 74.7% (27,672 cycles) | at least 70% | `make perf` (test `spgemm_perf_fp32_banded_4096`) |
 | CONVERT CSR to BCSR4, FP32, SPMV matrix (335,544 nonzeros), nonzeros per cycle | 1.021 (328,609 cycles) | at least 1 | `make perf` (test `convert_perf_fp32_8192`) |
 | CONVERT CSR to BCSR4, FP64, same matrix | 1.004 (334,328 cycles) | reported beside the FP32 figure | `make perf` (test `convert_perf_fp64_8192`) |
@@ -106,7 +109,15 @@ Each figure names the make target that measured it. Targets are those of the req
 | self-checking tests: nineteen unit testbenches, the model self-check and 459 top-level cases against the reference model | 766 passed, 0 failed | all pass | `make test` |
 | mutants (41 rows over seventeen units) | 38 killed, 1 proved equivalent by eqy, 2 survivors waived with their reasons | every row killed or justified, at most two waived | `make mutants` |
 | line and branch coverage of `rtl/` over the regression | 99.8% of 6,238 lines, 99.1% of 2,734 branches; 184 of 194 cover points hit, the other ten listed in `dv/tests/known_failing.txt` | 90%, and the test plan's cover points | `make coverage` after `make test` |
-| formal proofs | FIFO, RAM FIFO and skid buffer unbounded; read engine bounded at 13 cycles, write engine at 14 and its byte region at 10 | | `make formal` |
+| formal, FIFO, RAM FIFO and skid buffer | unbounded (abc pdr) | | `make formal` (proofs `fifo`, `fifo_ram`, `skid`) |
+| formal, command queues 0 and 1 with the sequencer and record stage: records in commit order, none lost or repeated, completion ring slots and flow control | unbounded (k-induction, depth 2), 19 s | | `make formal` (proof `cmd_queue`) |
+| formal, output assembler entries: row pointers never decrease, column indices strictly increase in a row and stay below cap | unbounded (k-induction, depth 6), 19 s | | `make formal` (proof `out_asm`) |
+| formal, row pointer and column index packers write exactly the entries taken | unbounded (k-induction, depth 2), 41 s and 28 s | | `make formal` (proofs `out_pack_rowptr`, `out_pack_colidx`) |
+| formal, accumulator unit at FP32 and FP64 timing: every product applied once in order, no RAM read of a slot with a result in flight | unbounded (k-induction, depth 6), 20 s and 27 s | | `make formal` (proofs `accum_unit_fp32`, `accum_unit_fp64`) |
+| formal, accumulator drain never reads a half with a product in flight | unbounded (k-induction, depth 4), 31 s | | `make formal` (proof `accum_drain`) |
+| formal, B cache directory: a pinned or filling line is never a victim, pins equal pin-queue entries, a delivery uses its own line | unbounded (k-induction, depth 6), 5 s | | `make formal` (proof `bcache_tags`) |
+| formal, read engine: no ID reused while owed, per-client order, return to the right client | bounded, 13 cycles; within it the ID table and reorder slots fill (cycle 5) and an ID and a slot are reused (cycle 12) | | `make formal` (proofs `rd_engine`, `rd_engine_reach`) |
+| formal, write engine: AW form, W count and order, kill and idle, and every strobed byte inside its region | bounded, 14 cycles (region 10); within it 4 bursts are outstanding (cycle 6) and the B tag queue fills (cycle 8) | | `make formal` (proofs `wr_engine`, `wr_engine_region`, `wr_engine_reach`) |
 | `.ci/run` (lint, elab, test, mutants) on eight cores | 44 minutes (lint 3, test 21, mutants 20, with elab's 22 minutes beside lint and test), 819 checks passed, 0 failed | aim of 30 minutes | `.ci/run` |
 | read engine, beats per cycle per port at 300 + 100 cycles latency | 1.00 on each port | 1 | `make test-unit UNIT=rd_engine` (test `rd_rate_default_cfg`) |
 | write engine, beats per cycle per port, 4-beat bursts | 1.00 on each port | 1 | `make test-unit UNIT=wr_engine` (test `wr_throughput_burst4`) |
@@ -115,7 +126,10 @@ Each figure names the make target that measured it. Targets are those of the req
 | accumulator Murphi model | no error, 533,115 states | | `make model` |
 | read-engine Murphi model (2 ports, 2 clients, 2 IDs) | no error, 1,241,545 states | | `make model` |
 
-Synthesis without placement, ASAP7 slow corner (WC), 2.78 ns, macros included in cells and area:
+The top is synthesized unit by unit, because the whole design maps to about 9.9 million cells, more
+than one run of the flow maps here in reasonable time, and the block array is built bottom-up by its
+own script. Synthesis without placement, ASAP7 slow corner (WC), 2.78 ns, macros included in cells
+and area:
 
 | module | cells | area (um2) | worst setup slack (ps) | measured by |
 |---|---|---|---|---|
@@ -128,7 +142,7 @@ Synthesis without placement, ASAP7 slow corner (WC), 2.78 ns, macros included in
 | irz_accum | 171,625 | 91,775 | +906.4 | `make synth TOP=irz_accum` |
 | irz_out_asm | 44,419 | 6,705 | +1,383.7 | `make synth TOP=irz_out_asm` |
 | irz_convert (both directions) | 417,737 | 77,433 | +1,051.5 | `make synth TOP=irz_convert` |
-| irz_spmm_out | 1,079,981 | 133,700 | +433.5 | `make synth TOP=irz_spmm_out` |
+| irz_spmm_out with its own scaling lanes, before the SPMM and SpMV scaling stages were merged into irz_scale | 1,079,981 | 133,700 | +433.5 | `make synth TOP=irz_spmm_out` (not rerun) |
 | irz_spmm_src | 28,535 | 5,876 | +1,369.9 | `make synth TOP=irz_spmm_src` |
 | irz_spmm_gather | 103,227 | 13,376 | +1,296.4 | `make synth TOP=irz_spmm_gather` |
 | irz_vec_unit | 617,548 | 72,683 | +1,156.2 | `make synth TOP=irz_vec_unit` |
@@ -137,4 +151,13 @@ Synthesis without placement, ASAP7 slow corner (WC), 2.78 ns, macros included in
 | irz_block_array, without its four block units | 427,898 | 49,260 | +565.8 | `make synth TOP=irz_block_array` |
 
 The units above with four block units and the array level sum to about 9,888,900 cells and
-1,492,000 um2. The SpMV path has no figure. `make pnr` has not been run.
+1,492,000 um2. The rows of irz_rd_engine, irz_cmd_proc and irz_meta_fetch were
+measured before the changes of this build to those units (read IDs freed at their last beat,
+operand bounds, a deeper index tag queue) and have not been rerun. The SpMV path, its gather cache,
+the shared scaling stage irz_scale and one SpMV unit have no figure.
+
+`make pnr` lays the units out at the reduced configuration `IrzTestCfg` from syn/config.mk and
+syn/constraint.sdc, with `Cfg` set by the flow's top-level parameter override, by submodule where a unit is still past 40,000
+cells. `make gate` synthesizes the top at `IrzTestCfg` with the block array kept as RTL, checks in
+Icarus that every control output is known after reset, and runs one top-level test on the netlist in
+Verilator. Neither is complete in this build (doc/known_issues.rst).
