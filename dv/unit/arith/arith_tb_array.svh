@@ -10,6 +10,8 @@
   localparam int unsigned NumUnits = ArrayCfg.NumUnits;
   localparam int unsigned FileUnits = 4;
   localparam int unsigned ArraySched = 64;
+  // the context field the block array carries through, unsigned so a product index wraps in it
+  localparam int unsigned CtxW = irz_pkg::SpmvUnitCtxW;
 
   logic arr_start;
   irz_cmd_t arr_cmd;
@@ -222,7 +224,7 @@
           checked++;
           remaining--;
           if ((AccBlockW'(spmv_res[u].sum) & keep) !== block_vecs[idx].sum_out ||
-              spmv_res[u].ctx !== 4'(idx)) begin
+              spmv_res[u].ctx !== CtxW'(unsigned'(idx))) begin
             errors++;
             if (errors < 10) begin
               $display("MISMATCH array spmv unit %0d product %0d\n got  %h\n want %h", u, idx,
@@ -258,7 +260,7 @@
             spmv_prod[u].x <= RawVecW'(block_vecs[idx].b);
             spmv_prod[u].kmask <= block_vecs[idx].kmask;
             spmv_prod[u].rmask <= block_vecs[idx].rmask;
-            spmv_prod[u].ctx <= 4'(idx);
+            spmv_prod[u].ctx <= CtxW'(unsigned'(idx));
           end
         end
 
