@@ -144,10 +144,11 @@ Weaknesses
        sum past the ID count. A client under its quota can then wait for a free ID. The default
        configuration is not affected.
    * - Read engine model check
-     - The Murphi model leaves out error responses, per-bank arbitration and cycle timing, and runs
-       close to its five-minute limit on a loaded machine. The model
-       treats an ID and its reorder slot as one resource, so the release of an ID at its last beat,
-       before its data is read, is not model-checked.
+     - The Murphi model checks one port with 3 IDs and 4 reorder slots. Two ports did not finish
+       within the five-minute limit. It leaves out the other ports, slot reserves of 0, error
+       responses, per-bank arbitration and cycle timing. The rules that a slot is freed only when its
+       client has read the burst, and that an ID is not issued again before its owner's count has
+       been lowered, have no directed unit test. Only the random test with slow clients exercises them.
    * - SpMV path timing
      - Not timed. The gather directory writes its grants in the cycle after the lookup and the
        context pick uses registered state only, but no synthesis of the path has reached timing. The

@@ -255,44 +255,128 @@ the oldest ready burst three times in four and a random one otherwise, and the t
 Model check
 -----------
 
-``dv/model_check/rd_engine.m`` is a Murphi model of the messages between the clients, the ID tables
-and the memory, at the smallest size where requests collide: 2 ports, 2 clients, 2 IDs per port and a
-quota of 1 ID per client per port, with bursts of 1 or 2 beats. The memory returns any owed beat of
-any ID at any time, so IDs reorder and bursts interleave. A client can return a beat at any time,
-which covers every backpressure. Kill can rise in any state and falls only when the engine is idle.
-A beat for an ID that is not outstanding, a beat past the end of a burst and an RLAST that does not
-match the count are errors. Data is modelled as a tag of client and request number, so the return
-check covers data and order together.
+``dv/model_check/rd_engine.m`` is a Murphi model of the messages between the clients, the ID and
+slot tables of one port and the memory. It runs at the smallest size where IDs run short and the
+reserve, the shared pool and the cap each decide an issue: one port, 2 clients, 3 IDs and 4 slots.
+Each client has an ID quota of 2, so the quotas oversubscribe the IDs as at ``IrzTestCfg``. Each
+client reserves 1 slot and is capped at 2, which leaves a shared pool of 2 in which the cap binds
+before the pool is empty. Bursts have 1 or 2 beats, and each order FIFO holds 3 entries.
+
+IDs and slots are separate resources with the rules of `IDs, slots and quotas`_. A request takes any
+free ID and any free slot that its reserve or the shared pool allows. Its ID is busy until the last
+beat arrives and then lands. A landing ID is free in the ID table but is not issued again until its
+client's ID count has been lowered, which the RTL does in the next cycle. The slot stays busy until
+the client has read the last beat. The memory returns any owed beat of any ID at any time, so IDs
+complete out of order and bursts interleave. A client can read a beat at any time, which covers every
+backpressure, including a client that holds its data while its IDs are reused by others. Kill can
+rise in any state and falls only when the engine is idle.
+
+A message that the state does not expect is an error:
+
+* an AR on an ID on which the memory still owes beats;
+* an R beat for an ID that is not busy, which includes a landing ID and a beat after the last;
+* RLAST on a beat other than the one that reaches the burst length;
+* an R beat of a kept ID whose slot is free, complete or held by another client;
+* a client read of a slot that the client does not hold.
+
+Data is a tag of client, request number and beat position, written into the slot at the beat count
+of the ID. The client checks every tag that it reads, so data, order and the client that asked are
+checked together. A freed slot holds no data, and Murphi reports a read of it as an error.
 
 The invariants checked in every state are:
 
-* the memory owes beats only on IDs that are busy and not done;
-* every busy ID that is not discarded sits exactly once in the order FIFO of its owner;
-* every order FIFO entry names a busy, kept ID of that client;
-* each quota count equals the number of kept IDs of that client on that port;
-* during kill every busy ID is marked for discard;
+* the memory owes beats only on busy IDs, and exactly the beats that the ID has not yet counted;
+* a kept ID points to a busy, incomplete slot of its own client with the same burst length;
+* a slot is written by at most one kept ID and sits exactly once in the order FIFO of its owner, and
+  in no other;
+* every order FIFO entry names a busy slot of that client;
+* each ID count equals the busy and landing IDs of its client, and each slot count its busy slots;
+* the shared pool count equals the slots drawn past the reserves;
+* the free slots cover the unused reserves, so a client below its reserve always finds a slot;
+* during kill every busy ID is marked for discard and no slot is busy;
 * a discarded ID is still owed beats by the memory.
 
-Deadlock is checked as a state with no enabled rule. The run explored 1,241,545 states in 199
-seconds on 2 threads and found no error. It leaves out error responses (they only set a flag and do
-not change ownership or order), the per-bank arbitration, the lowest-free-ID choice (the model takes
-any free ID) and the cycle timing. The model keeps an ID and its slot as one resource, held until the
-client has read the burst. The release of an ID at its last beat, the shared slot pool and the kill
-that frees every slot at once are not in the model. They are checked by the assertions of
-``irz_rd_engine_port``, the unit tests and the bounded proof in ``dv/formal/rd_engine`` (depth 13).
+The model has two start states, one in which kill never rises and one in which it may. Two liveness
+properties check progress. Without kill, an idle engine is reachable from every state, so every
+request is issued and every burst is returned without help from kill. With kill, every kill ends.
+Murphi's own deadlock check runs as well.
 
-The model settled these decisions:
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - States
+     - Rules fired
+     - Time
+     - Result
+   * - ``make model``, 2 threads
+     - 167,149
+     - 800,568
+     - 33 s
+     - no error
+
+The time was measured on a shared machine with a load average near 20.
+
+The model leaves out the following:
+
+* Ports other than the first. Two ports with 2 IDs and 3 slots each ran past the five-minute limit
+  after more than 2 million states. The return order across ports uses the same order FIFO and done
+  flags as within one port, where IDs already complete out of order.
+* Reserves of 0 (as at ``IrzTestCfg``) and the larger reserve of RdMetaIdx, because the model's
+  clients are symmetric.
+* Error responses, which only set a flag and change neither ownership nor order.
+* The two-entry request queue (the model has one request per client), bursts of 3 and 4 beats, the
+  per-bank arbitration, the lowest-free choice of ID and slot, the AR register slice and the cycle
+  timing, including the minimum distance of three cycles between the last beat on an ID and its next
+  AR (interface specification, AXI usage).
+
+These are checked by the assertions of ``irz_rd_engine_port``, the unit tests and the bounded proof
+in ``dv/formal/rd_engine`` (depth 13).
+
+The model found no error in the rules above. It settled these decisions:
 
 * Kill must not free an ID whose burst is still owed by the memory. With kill freeing every ID at
-  once, the trace request, issue, kill reaches a state where the memory still owes beats on a free ID,
-  which a new issue would reuse.
-* Kill must free at once the IDs whose bursts are complete. If they are only marked for discard, the
-  trace request, issue, R beat (last), kill leaves an ID that waits for a beat that never comes, and
-  the engine never becomes idle.
-* Quota counts are cleared by kill and discarded IDs do not return quota, so each count always equals
-  the kept IDs of its client.
+  once, the trace request, issue, kill reaches a state where the memory still owes beats on a free
+  ID, which a new issue would reuse (``rd_kill_before_data``).
+* A slot is freed when the client reads the last beat, never at RLAST. With the slot freed at RLAST,
+  the trace request, issue, R beat (last) leaves a queued burst in a free slot, which the next issue
+  overwrites before the client has read it (``rd_slow_clients_default_cfg``).
+* A landing ID is not issued again until the count of its old owner has been lowered, because the
+  owner is read from the ID table in the cycle after the last beat. Issued at once, the trace
+  request, request, issue, R beat (last), issue on the same ID leaves the first client's count high
+  for ever.
+* Kill clears every ID, slot and pool count, and discarded IDs return none, so each count always
+  equals what its client holds. A complete burst has already freed its ID, so a kill with complete
+  bursts held by backpressure has nothing to wait for (``rd_kill_with_held_data``).
 
-Each counterexample has a directed unit test (``rd_kill_before_data`` and ``rd_kill_with_held_data``).
+Each check was shown to fire by changing one rule in a copy of the model, never in the model itself:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change in the copy
+     - Caught by
+   * - slot freed at RLAST
+     - queued bursts hold busy slots
+   * - issue takes a busy ID
+     - AR on an ID with beats owed
+   * - kill frees every ID at once
+     - the memory owes beats only on busy IDs
+   * - a discarded ID writes its old slot
+     - R beat of an ID whose slot it does not hold
+   * - pool count not lowered when a shared slot is freed
+     - shared pool count
+   * - slot marked complete before its last beat
+     - a kept ID points to an incomplete slot
+   * - ID count never lowered
+     - ID count
+   * - a landing ID issued again
+     - ID count
+   * - a client reads only while it has no request waiting
+     - deadlock
+   * - a client that holds two bursts stops reading
+     - liveness without kill at 3 slots, where the other client runs on alone, and deadlock at 4
+
 ``make model`` runs the model.
 
 Verification
