@@ -124,7 +124,7 @@ Each figure names the make target that measured it. Targets are those of the req
 | B cache, FP32 blocks per cycle on hits | 1.000 | 1 | `make test-unit UNIT=bcache` (test `bc_rate_fp32_default_cfg`) |
 | accumulator, FP32 products per cycle per unit without hazards, drain blocks per cycle | 0.999, 1.0 | 1, 1 | `make test-unit UNIT=accum` |
 | accumulator Murphi model | no error, 533,115 states | | `make model` |
-| read-engine Murphi model (2 ports, 2 clients, 2 IDs) | no error, 1,241,545 states | | `make model` |
+| read-engine Murphi model (1 port, 2 clients, 3 IDs, 4 reorder slots apart from the IDs) | no error, 167,149 states | | `make model` |
 
 The top is synthesized unit by unit, because the whole design maps to about 9.9 million cells, more
 than one run of the flow maps here in reasonable time, and the block array is built bottom-up by its
