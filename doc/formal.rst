@@ -163,17 +163,24 @@ Read and write engines
 
 The read and write engine proofs are bounded (``rd_engine`` at 13 cycles, ``wr_engine`` at 14 and
 ``wr_engine_region`` at 10, all with ``abc bmc3``). Their harnesses, sizes and properties are
-described below (Queues, read engine and write engine). Each BMC frame past these depths takes two to
-three times as long as the one before, so neither deeper bounds nor ``abc pdr`` fit in the time of
-``make formal``.
+described below (Queues, read engine and write engine).
 
-Two cover runs show which full states those depths reach. ``rd_engine_reach`` and
+The harnesses shrink the engines' queues so that they fill and wrap within those depths. Each read
+client keeps a 2-beat output queue instead of 3. The write engine port stages 4 beats instead of 32
+and queues 2 AWs instead of 8 and 2 W beats instead of 3. These sizes are parameters of the engines
+(``ClientOutDepth`` of ``irz_rd_engine``, ``BeatBufDepth``, ``AwQueueDepth`` and ``WOutDepth`` of
+``irz_wr_engine``), and their defaults are the sizes the product is built with. Four beats is the
+smallest staging buffer that works, because a burst is committed only after all its beats are
+staged.
+
+Two cover runs show which full and wrapped states the proofs reach. ``rd_engine_reach`` and
 ``wr_engine_reach`` read the same harnesses with ``REACH`` defined and must reach every cover within
-the depth of the matching proof.
+the depth of the matching proof. Cycles are counted from the first cycle of reset (cycle 0), so a
+proof of N cycles checks cycles 0 to N - 1. Run times are processor times.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 50 15 15
+   :widths: 20 56 12 12
 
    * - Proof
      - State reached
@@ -182,26 +189,61 @@ the depth of the matching proof.
    * - ``rd_engine_reach``
      - both IDs of a port busy, both reorder slots of a port busy
      - 5
-     - 9 s
+     - 15 s
+   * - ``rd_engine_reach``
+     - the output queue of a client full
+     - 11
+     -
    * - ``rd_engine_reach``
      - a third burst issued on a port, which reuses an ID and a reorder slot
      - 12
      -
+   * - ``rd_engine_reach``
+     - a third beat written to the output queue of a client, past the wrap of its write pointer
+     - 12
+     -
    * - ``wr_engine_reach``
-     - all 4 bursts of the port outstanding
+     - the AW queue full
      - 6
-     - 6 s
+     - 17 s
    * - ``wr_engine_reach``
-     - the B tag queue full (4 entries)
+     - all 4 bursts of the port outstanding, the staging buffer full, a fifth beat written to its
+       slot 0, and the W queue full
      - 8
      -
+   * - ``wr_engine_reach``
+     - a third AW sent, past the wrap of the AW queue, and a third beat written to the W queue,
+       past its wrap
+     - 9
+     -
+   * - ``wr_engine_reach``
+     - the B tag queue full (4 entries)
+     - 10
+     -
+   * - ``wr_engine_reach``
+     - a fifth W beat sent, read past the wrap of the staging buffer
+     - 13
+     -
+
+``rd_engine`` and ``wr_engine`` reach every state of their tables. ``wr_engine_region`` reaches
+every state up to cycle 9, so it leaves out the full B tag queue and the W beat read past the wrap
+of the staging buffer.
+
+``abc pdr`` closed neither harness at the reduced sizes (the write engine then still with a 3-beat
+W queue). In 10 minutes it proved 7 of the 16 write engine properties (without the region check),
+and in 15 minutes 22 of the 47 read engine properties. k-induction with ``smtbmc yices`` at depth 14
+did not finish the write engine's induction step in 10 minutes. Each BMC frame past the depths
+above takes two to three times as long as the one before, so the proofs stay bounded at these
+depths.
 
 At the proof's configuration (2 IDs per port, clients ``RdMetaRow`` and ``RdMetaIdx``), the quota of
 each client rounds up to 1 ID per port, so the quotas sum to the ID count and every property holds
-without the quota rounding case.
+without the quota rounding case. The slot cap of each client also rounds up to 1 reorder slot per
+port, so the order queue of a client (4 entries, the smallest ``irz_fifo_ram``) holds at most 2
+bursts and never fills.
 
-The bounded proofs fail within their depth on these faults, each applied to a copy of the RTL
-outside the tree.
+The proofs fail within their depth on these faults. Each is a deliberate test bug, applied to a copy
+of the RTL outside the tree, and each was run at the sizes above.
 
 .. list-table::
    :header-rows: 1
@@ -215,19 +257,57 @@ outside the tree.
      - ``if (!(id_cand_valid_q && (id_cand_q == IdW'(i)))) begin`` (next free ID)
      - ``if (1'b1) begin``
      - no ARID is reused while the memory owes beats on it (cycle 5)
+   * - ``rd_engine``
+     - ``discard_d = id_busy_d;`` (kill)
+     - ``id_busy_d = '0;``
+     - while idle, the memory owes nothing (cycle 5)
+   * - ``rd_engine``
+     - ``assign out_in.data = bank_rdata_i[rd_port_q][rd_beat_q];``
+     - ``assign out_in.data = bank_rdata_i[rd_port_q][0];``
+     - every beat is returned to the client that requested it (cycle 12)
    * - ``wr_engine``
      - ``assign commit = write_beat && s2_q.last;``
      - ``assign commit = write_beat;``
      - while idle, no taken AW owes W beats and no B is owed (cycle 6)
+   * - ``wr_engine``
+     - ``assign buf_word.last = s2_q.last;``
+     - ``assign buf_word.last = 1'b1;``
+     - WLAST on beat AWLEN only (cycle 8)
+   * - ``wr_engine``
+     - ``stage_o.abandon = abandon;`` (kill marker)
+     - ``stage_o.abandon = 1'b0;``
+     - WLAST on beat AWLEN only (cycle 9)
+   * - ``wr_engine``
+     - ``(aw_cnt_q < AwCntW'(AwQueueDepth));`` (burst room)
+     - ``(aw_cnt_q <= AwCntW'(AwQueueDepth));``
+     - no W beat is presented before its AW is queued (cycle 10)
+   * - ``wr_engine``
+     - ``localparam int unsigned BufPtrW = BufAddrW + 1;`` (staging pointers)
+     - ``localparam int unsigned BufPtrW = BufAddrW;``
+     - WLAST on beat AWLEN only, and WVALID within 4 cycles of a taken AW (cycle 13)
+   * - ``wr_engine``
+     - ``assign beat_room_o = used_beats < (BufPtrW + 2)'(BeatBufDepth);``
+     - ``assign beat_room_o = used_beats <= (BufPtrW + 2)'(BeatBufDepth);``
+     - WLAST on beat AWLEN only (cycle 13)
+   * - ``wr_engine_region``
+     - ``assign s1_high_addr = {s1_beat_line, last_strobe(s1_q.strb)};``
+     - ``assign s1_high_addr = {s1_beat_line, first_strobe(s1_q.strb)};``
+     - the watched byte lies at or below the limit of the burst's region (cycle 7)
+
+The staging buffer fault in the last ``wr_engine`` row passes every write engine unit test at the
+product sizes, because no unit test fills the 32-beat buffer. With a 3-beat W queue its first
+failure comes in cycle 15, past the depth of the proof, which is why the harness holds 2 W beats.
 
 Not proved
 ~~~~~~~~~~
 
-* The write engine's 32-beat staging buffer and 8-entry AW queue are package constants, not
-  ``irz_cfg_t`` fields. Neither fills or wraps within 14 cycles, so those cases are checked in
-  simulation only.
-* Within 13 cycles no client's 3-entry output queue fills, and the read engine's return bound is
-  not reached.
+* The read engine's return bound is asserted in ``rd_engine`` but cannot fail within 13 cycles,
+  because a and b must both be issued, a must be returned and every beat of b must arrive before
+  the count starts. It is checked in simulation only, by ``p_return_within_bound``.
+* An output queue that takes one beat too many (``credit_q <= CreditW'(OutDepth)`` in
+  ``fetch_valid_o``) leaves a watched burst unreturned while the engine is idle, first in cycle 14
+  (BMC of depth 15), so the 13-cycle proof does not catch it. The unit testbench catches it at
+  ``p_out_room`` in ``rd_random_backpressure``.
 
 Command queues and records
 --------------------------
@@ -460,20 +540,21 @@ Every harness starts in reset and may assert reset again in any later cycle.
      - unbounded, under 1 s
    * - ``rd_engine``
      - ``irz_rd_engine`` with 2 ports, 2 IDs per port and 2 clients, each with a quota of 1 ID per
-       port, bursts of 1 to 4 beats, kill, SLVERR
+       port and a 2-beat output queue, bursts of 1 to 4 beats, kill, SLVERR
      - see below
      - ``abc bmc3``
-     - bounded, 13 cycles from reset, about 50 s
+     - bounded, 13 cycles from reset, 43 s
    * - ``wr_engine``
-     - ``irz_wr_engine`` with 1 port, 2 clients and 4 bursts outstanding, no records, kill
+     - ``irz_wr_engine`` with 1 port, 2 clients, 4 bursts outstanding, 4 staged beats, 2 queued AWs
+       and 2 queued W beats, no records, kill
      - AW form and region, W beat count, W after AW, kill and idle, reset (see below)
      - ``abc bmc3``
-     - bounded, 14 cycles from reset, about 30 s
+     - bounded, 14 cycles from reset, 13 s
    * - ``wr_engine_region``
      - as ``wr_engine``
      - as ``wr_engine``, and every strobed byte inside the burst's region
      - ``abc bmc3``
-     - bounded, 10 cycles from reset, about 30 s
+     - bounded, 10 cycles from reset, 16 s
 
 The entries of the queue proofs carry their push number as data (one bit wider than the count), so
 a lost, repeated or reordered entry shows at the output.
@@ -532,23 +613,13 @@ taken AW within 4 cycles, and no data burst is open while the port is idle.
 Not proved in the queue and engine proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* The read engine proof is bounded. ``abc pdr`` did not close it in a 12-minute run, and a BMC depth
-  of 14 takes several minutes. Thirteen cycles cover the first bursts after reset, about four cycles
-  past the first returned beat, so the return bound is not reached within the depth and is checked in
-  simulation only.
 * The error event (``err_valid_o``, ``err_o``), the quota counts, memory protocol errors and
   progress of the request side are not part of the proof.
-* The write engine proofs are bounded. ``abc pdr`` did not close the properties without the
-  region check in a 3-minute run. With the region check each further BMC frame takes about three
-  times as long as the one before, so ``wr_engine_region`` stops at 10 cycles. That depth covers the first
-  bursts after reset, up to the first W beat of a 4-beat burst. ``wr_engine`` leaves the region
-  check out and reaches 14 cycles, which carries a 4-beat burst through its last W beat. Neither
-  depth wraps the 32-beat staging buffer or fills the AW queue. Those cases and bursts after the
-  first few are checked in simulation only.
 * Records, the second port, the error event and W beats taken before their AW are not part of
   the write engine proofs.
 
-Each proof was shown to fail on a copy of the RTL with a one-line fault:
+Each queue proof was shown to fail on a copy of the RTL with a one-line fault. The engine faults are
+listed with their lines under Read and write engines.
 
 .. list-table::
    :header-rows: 1
@@ -565,18 +636,3 @@ Each proof was shown to fail on a copy of the RTL with a one-line fault:
    * - ``skid``
      - skid entry dropped when the main register frees
      - fails
-   * - ``rd_engine``
-     - kill frees every ID at once
-     - fails in cycle 5
-   * - ``rd_engine``
-     - every beat read from reorder bank 0
-     - fails in cycle 12
-   * - ``wr_engine_region``
-     - region limit compared with the lowest strobed byte of a beat instead of the highest
-     - fails in cycle 7
-   * - ``wr_engine``
-     - the kill marker staged as a beat, so a cut burst is committed
-     - fails in cycle 6
-   * - ``wr_engine``
-     - ``last`` staged as 1 on every beat
-     - fails in cycle 8

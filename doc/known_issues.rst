@@ -122,12 +122,16 @@ Weaknesses
        generate loops, such as the gather directory's per-line logic in the SpMV unit testbench.
    * - Bounded formal proofs
      - The read engine proof is bounded at 13 cycles, the write engine's at 14 cycles and its byte
-       region proof at 10 cycles, because each further BMC frame takes two to three times as long
-       and ``abc pdr`` does not close them. Within those depths the read engine fills its ID table
-       and reorder slots and reuses an ID and a slot, and the write engine fills its burst slots and
-       B tag queue. The write engine's 32-beat staging buffer and 8-entry AW queue are fixed in its
-       package, and neither fills nor wraps. No read client output queue fills, and the return bound
-       is not reached. These cases are checked in simulation only.
+       region proof at 10 cycles. Neither ``abc pdr`` nor k-induction closes them, and each further
+       BMC frame takes two to three times as long. The harnesses run with a 2-beat read client output
+       queue, a 4-beat staging buffer, and 2 queued AWs and W beats. Within those depths every queue
+       of both engines fills and wraps, except that the region proof stops before the B tag queue
+       fills and before a W beat is read past the staging buffer's wrap. The read engine's return
+       bound cannot fail within 13 cycles, and a read output queue that takes one beat too many first
+       fails in cycle 14. Both are checked in simulation only.
+   * - Write engine staging buffer in simulation
+     - No write engine unit test fills the 32-beat staging buffer, so an off-by-one in its room check
+       is caught only by the ``wr_engine`` proof at its reduced size.
    * - Formal scope of the accumulator and B cache
      - ``accum_drain`` runs FP32 SPGEMM with all sums zero, and ``bcache_tags`` covers the B cache
        directory only. SPMM and FP64 drains, the fill order queues, the data banks and the delivery

@@ -340,11 +340,12 @@ The model found no error in the rules above. It settled these decisions:
   ID, which a new issue would reuse (``rd_kill_before_data``).
 * A slot is freed when the client reads the last beat, never at RLAST. With the slot freed at RLAST,
   the trace request, issue, R beat (last) leaves a queued burst in a free slot, which the next issue
-  overwrites before the client has read it (``rd_slow_clients_default_cfg``).
+  overwrites before the client has read it (``rd_slow_clients_default_cfg``,
+  ``rd_slot_held_until_read``).
 * A landing ID is not issued again until the count of its old owner has been lowered, because the
   owner is read from the ID table in the cycle after the last beat. Issued at once, the trace
   request, request, issue, R beat (last), issue on the same ID leaves the first client's count high
-  for ever.
+  for ever (``rd_id_reuse_held_data``).
 * Kill clears every ID, slot and pool count, and discarded IDs return none, so each count always
   equals what its client holds. A complete burst has already freed its ID, so a kill with complete
   bursts held by backpressure has nothing to wait for (``rd_kill_with_held_data``).
@@ -392,6 +393,14 @@ lost or duplicated, that every burst is returned to the memory before ``idle_o``
 rises within 2 cycles of the last R handshake after a kill, and that every valid and ready output is
 low in reset.
 
+The testbench also watches the AR and R channels of every port. It counts the IDs of each client
+from AR to RLAST against its quota, and the slots of each client from AR until the client takes the
+last beat against its cap and the slots of the port. A slot can be freed while its last beat still
+waits in the three-entry output FIFO (``ClientOutDepth`` of ``irz_rd_engine``), so those bursts are allowed for. An ID must not return on AR
+earlier than 4 cycles after its RLAST handshake, because the beat is registered, the ID is free in
+the next cycle, and the owner's count is lowered and the ID becomes the free candidate in the cycle
+after that, before the grant and the AR register slice.
+
 .. list-table::
    :header-rows: 1
 
@@ -435,3 +444,11 @@ low in reset.
      - IrzDefaultCfg
      - clients that take one beat in 20 cycles, so data waits in slots while the IDs are reused, and
        the slot caps of the active clients sum past the shared pool
+   * - ``rd_slot_held_until_read``
+     - IrzTestCfg
+     - a held client fills its slot cap on one port and all its IDs land, two more held clients must
+       get exactly the rest of the slots, and the first client then reads its data intact
+   * - ``rd_id_reuse_held_data``
+     - IrzTestCfg
+     - the IDs of a held client are issued again to two streaming clients while its data waits in
+       its slots, and each of the three clients then reaches its full ID quota

@@ -120,8 +120,9 @@ Each port stages beats in a 32-beat irz_ram_1r1w (BeatBufDepth). Its word is pad
 (StageWordW), so that it maps to thirteen 32x46 register-file macros. A write pointer, a commit pointer
 and a read pointer track it. Only committed beats are read, and a dropped burst returns the write pointer to
 the commit pointer. Room is reserved when a beat is accepted, counting the beats in the two stages, so
-the pipeline itself never stalls. W data leaves through a 3-entry queue, AW through an 8-entry queue
-(AwQueueDepth).
+the pipeline itself never stalls. W data leaves through a 3-entry queue (WOutDepth), AW through an
+8-entry queue (AwQueueDepth). These sizes and the 32-beat staging buffer (BeatBufDepth) are parameters
+of irz_wr_engine, and the values given here are their defaults. The formal harness makes them small.
 
 W beats of a committed burst can be presented before its AW is accepted, which AXI4 allows. The engine
 never waits for AWREADY before WVALID, so it works with a slave that waits for WVALID before AWREADY.

@@ -2,7 +2,8 @@ module irz_rd_engine #(
     parameter irz_pkg::irz_cfg_t Cfg = irz_pkg::IrzDefaultCfg,
     parameter type axi_req_t = irz_pkg::axi_rd_req_t,
     parameter type axi_rsp_t = irz_pkg::axi_rd_rsp_t,
-    parameter int unsigned NumClients = irz_pkg::NumRdClients
+    parameter int unsigned NumClients = irz_pkg::NumRdClients,
+    parameter int unsigned ClientOutDepth = 3
 ) (
     input  logic                                  clk_i,
     input  logic                                  rst_ni,
@@ -75,8 +76,9 @@ module irz_rd_engine #(
   // clients
   for (genvar c = 0; c < NumClients; c++) begin : gen_client
     irz_rd_engine_client #(
-        .Cfg   (Cfg),
-        .Client(c)
+        .Cfg     (Cfg),
+        .Client  (c),
+        .OutDepth(ClientOutDepth)
     ) u_client (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),

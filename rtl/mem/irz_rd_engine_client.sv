@@ -1,6 +1,7 @@
 module irz_rd_engine_client #(
     parameter irz_pkg::irz_cfg_t Cfg = irz_pkg::IrzDefaultCfg,
     parameter int unsigned Client = 0,
+    parameter int unsigned OutDepth = 3,
     localparam int unsigned NumPorts = Cfg.NumRdPorts,
     localparam int unsigned PortW = $clog2(Cfg.NumRdPorts),
     localparam int unsigned NumSlots = Cfg.RdIds,
@@ -38,7 +39,6 @@ module irz_rd_engine_client #(
   localparam int unsigned PortLsb = $clog2(irz_pkg::GranuleBytes);
   localparam int unsigned OrderDepthRaw = NumPorts * irz_pkg::rd_quota(Cfg, Client);
   localparam int unsigned OrderDepth = (OrderDepthRaw < 4) ? 4 : OrderDepthRaw;
-  localparam int unsigned OutDepth = 3;
   localparam int unsigned CreditW = $clog2(OutDepth + 1);
   localparam int unsigned OrderCountW = $clog2(OrderDepth + 1);
 

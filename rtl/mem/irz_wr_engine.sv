@@ -2,7 +2,10 @@ module irz_wr_engine #(
     parameter irz_pkg::irz_cfg_t Cfg = irz_pkg::IrzDefaultCfg,
     parameter type axi_req_t = irz_pkg::axi_wr_req_t,
     parameter type axi_rsp_t = irz_pkg::axi_wr_rsp_t,
-    parameter int unsigned NumClients = irz_pkg::NumWrClients
+    parameter int unsigned NumClients = irz_pkg::NumWrClients,
+    parameter int unsigned BeatBufDepth = irz_wr_engine_pkg::BeatBufDepth,
+    parameter int unsigned AwQueueDepth = irz_wr_engine_pkg::AwQueueDepth,
+    parameter int unsigned WOutDepth = irz_wr_engine_pkg::WOutDepth
 ) (
     input  logic                                   clk_i,
     input  logic                                   rst_ni,
@@ -119,9 +122,12 @@ module irz_wr_engine #(
     );
 
     irz_wr_engine_port #(
-        .Cfg      (Cfg),
-        .axi_req_t(axi_req_t),
-        .axi_rsp_t(axi_rsp_t)
+        .Cfg         (Cfg),
+        .axi_req_t   (axi_req_t),
+        .axi_rsp_t   (axi_rsp_t),
+        .BeatBufDepth(BeatBufDepth),
+        .AwQueueDepth(AwQueueDepth),
+        .WOutDepth   (WOutDepth)
     ) u_port (
         .clk_i              (clk_i),
         .rst_ni             (rst_ni),

@@ -1,7 +1,10 @@
 module irz_wr_engine_port #(
     parameter irz_pkg::irz_cfg_t Cfg = irz_pkg::IrzDefaultCfg,
     parameter type axi_req_t = irz_pkg::axi_wr_req_t,
-    parameter type axi_rsp_t = irz_pkg::axi_wr_rsp_t
+    parameter type axi_rsp_t = irz_pkg::axi_wr_rsp_t,
+    parameter int unsigned BeatBufDepth = irz_wr_engine_pkg::BeatBufDepth,
+    parameter int unsigned AwQueueDepth = irz_wr_engine_pkg::AwQueueDepth,
+    parameter int unsigned WOutDepth = irz_wr_engine_pkg::WOutDepth
 ) (
     input  logic                                                       clk_i,
     input  logic                                                       rst_ni,

@@ -1,6 +1,7 @@
 module irz_rd_engine_formal #(
     parameter int unsigned NumIds = 2,
     parameter int unsigned ReturnBound = 10,
+    parameter int unsigned OutDepth = 2,
     localparam int unsigned NumClients = 2,
     localparam int unsigned NumPorts = 2,
     localparam int unsigned IdW = $clog2(NumIds),
@@ -92,8 +93,9 @@ module irz_rd_engine_formal #(
   tag_t                                  r_tag          [  NumPorts];
 
   irz_rd_engine #(
-      .Cfg       (Cfg),
-      .NumClients(NumClients)
+      .Cfg           (Cfg),
+      .NumClients    (NumClients),
+      .ClientOutDepth(OutDepth)
   ) u_dut (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -385,15 +387,26 @@ module irz_rd_engine_formal #(
 `endif
 
 `ifdef REACH
-  // states the bounded proof must reach: a full id table and full reorder slots on a port, and a
-  // third burst on a port, which reuses an id and a reorder slot
+  // states the bounded proof must reach: a full id table and full reorder slots on a port, a third
+  // burst on a port, which reuses an id and a reorder slot, and a full client output queue that
+  // takes a beat past its wrap
+  logic       out_push;
   logic [1:0] ar_count_q;
+  logic [1:0] out_count_q;
+
+  assign out_push = u_dut.gen_client[0].u_client.rd_valid_q && !kill_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ar_count_q <= '0;
-    end else if (ar_take[0] && (ar_count_q != 2'd3)) begin
-      ar_count_q <= ar_count_q + 1'b1;
+      ar_count_q  <= '0;
+      out_count_q <= '0;
+    end else begin
+      if (ar_take[0] && (ar_count_q != 2'd3)) begin
+        ar_count_q <= ar_count_q + 1'b1;
+      end
+      if (out_push && (out_count_q != 2'd3)) begin
+        out_count_q <= out_count_q + 1'b1;
+      end
     end
   end
 
@@ -402,6 +415,8 @@ module irz_rd_engine_formal #(
       cover (u_dut.gen_port[0].u_port.id_busy_q == '1);
       cover (u_dut.gen_port[0].u_port.slot_busy_q == '1);
       cover (ar_count_q == 2'd3);
+      cover (u_dut.gen_client[0].u_client.out_count == 2'(OutDepth));
+      cover (out_push && (out_count_q == 2'(OutDepth)));
     end
   end
 `endif

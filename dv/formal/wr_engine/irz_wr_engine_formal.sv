@@ -1,6 +1,9 @@
 module irz_wr_engine_formal #(
     parameter int unsigned WBound = 4,
     parameter bit CheckStrobes = 1'b1,
+    parameter int unsigned BeatBufDepth = 4,
+    parameter int unsigned AwQueueDepth = 2,
+    parameter int unsigned WOutDepth = 2,
     localparam int unsigned NumClients = 2,
     localparam int unsigned AddrW = irz_pkg::AxiAddrW,
     localparam int unsigned StrbW = irz_pkg::AxiStrbW,
@@ -93,8 +96,11 @@ module irz_wr_engine_formal #(
   end
 
   irz_wr_engine #(
-      .Cfg       (Cfg),
-      .NumClients(NumClients)
+      .Cfg         (Cfg),
+      .NumClients  (NumClients),
+      .BeatBufDepth(BeatBufDepth),
+      .AwQueueDepth(AwQueueDepth),
+      .WOutDepth   (WOutDepth)
   ) u_dut (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -298,12 +304,45 @@ module irz_wr_engine_formal #(
 `endif
 
 `ifdef REACH
-  // states the bounded proof must reach: every burst slot of the port taken, and the b tag queue
-  // full
+  // states the bounded proof must reach: every burst slot of the port taken, the b tag queue, the
+  // staging buffer, the aw queue and the w queue full, and each queue used past its wrap
+  logic       w_push;
+  logic [2:0] w_count_q;
+  logic [1:0] aw_count_q;
+  logic [1:0] w_push_count_q;
+
+  assign w_push = u_dut.gen_port[0].u_port.read_pending_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_count_q <= '0;
+      aw_count_q <= '0;
+      w_push_count_q <= '0;
+    end else begin
+      if (w_fire && (w_count_q != '1)) begin
+        w_count_q <= w_count_q + 1'b1;
+      end
+      if (aw_fire && (aw_count_q != '1)) begin
+        aw_count_q <= aw_count_q + 1'b1;
+      end
+      if (w_push && (w_push_count_q != '1)) begin
+        w_push_count_q <= w_push_count_q + 1'b1;
+      end
+    end
+  end
+
   always_comb begin
     if (rst_ni) begin
       cover (u_dut.gen_port[0].u_port.burst_cnt_q == 3'(Cfg.WrOutstanding));
       cover (u_dut.gen_port[0].u_port.tag_count == 3'(Cfg.WrOutstanding));
+      cover (u_dut.gen_port[0].u_port.staged_beats == 3'(BeatBufDepth));
+      cover (u_dut.gen_port[0].u_port.write_beat &&
+             (u_dut.gen_port[0].u_port.write_ptr_q == 3'(BeatBufDepth)));
+      cover (u_dut.gen_port[0].u_port.aw_queue_count == 2'(AwQueueDepth));
+      cover (w_fire && (w_count_q == 3'(BeatBufDepth)));
+      cover (aw_fire && (aw_count_q == 2'(AwQueueDepth)));
+      cover (u_dut.gen_port[0].u_port.w_count == 2'(WOutDepth));
+      cover (w_push && (w_push_count_q == 2'(WOutDepth)));
     end
   end
 `endif

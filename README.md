@@ -116,8 +116,9 @@ Each figure names the make target that measured it. Targets are those of the req
 | formal, accumulator unit at FP32 and FP64 timing: every product applied once in order, no RAM read of a slot with a result in flight | unbounded (k-induction, depth 6), 20 s and 27 s | | `make formal` (proofs `accum_unit_fp32`, `accum_unit_fp64`) |
 | formal, accumulator drain never reads a half with a product in flight | unbounded (k-induction, depth 4), 31 s | | `make formal` (proof `accum_drain`) |
 | formal, B cache directory: a pinned or filling line is never a victim, pins equal pin-queue entries, a delivery uses its own line | unbounded (k-induction, depth 6), 5 s | | `make formal` (proof `bcache_tags`) |
-| formal, read engine: no ID reused while owed, per-client order, return to the right client | bounded, 13 cycles; within it the ID table and reorder slots fill (cycle 5) and an ID and a slot are reused (cycle 12) | | `make formal` (proofs `rd_engine`, `rd_engine_reach`) |
-| formal, write engine: AW form, W count and order, kill and idle, and every strobed byte inside its region | bounded, 14 cycles (region 10); within it 4 bursts are outstanding (cycle 6) and the B tag queue fills (cycle 8) | | `make formal` (proofs `wr_engine`, `wr_engine_region`, `wr_engine_reach`) |
+| formal, read engine: no ID reused while owed, per-client order, beats to the right client | bounded, 13 cycles, 43 s; ID table and reorder slots full (cycle 5), 2-beat client output queue full (11), an ID, a slot and the queue's first entry reused (12); the return bound cannot fail within the depth | | `make formal` (proofs `rd_engine`, `rd_engine_reach`) |
+| formal, write engine: AW form, W count and order, kill and idle | bounded, 14 cycles, 13 s; AW queue full (6), burst slots, 4-beat staging buffer and W queue full (8), AW and W queues wrapped (9), B tag queue full (10), W beat read past the staging wrap (13) | | `make formal` (proofs `wr_engine`, `wr_engine_reach`) |
+| formal, write engine: every strobed byte inside its region | bounded, 10 cycles, 16 s; reaches every state above up to cycle 9, not the full B tag queue or the read past the staging wrap | | `make formal` (proof `wr_engine_region`) |
 | `.ci/run` (lint, elab, test, mutants) on eight cores | 44 minutes (lint 3, test 21, mutants 20, with elab's 22 minutes beside lint and test), 819 checks passed, 0 failed | aim of 30 minutes | `.ci/run` |
 | read engine, beats per cycle per port at 300 + 100 cycles latency | 1.00 on each port | 1 | `make test-unit UNIT=rd_engine` (test `rd_rate_default_cfg`) |
 | write engine, beats per cycle per port, 4-beat bursts | 1.00 on each port | 1 | `make test-unit UNIT=wr_engine` (test `wr_throughput_burst4`) |
