@@ -103,20 +103,19 @@ Weaknesses
      - ``make elab`` keeps the hierarchy that slang gives, which is one module per instance, so the
        256 FMA lanes are still checked 256 times. A run on the whole top took 6.6 minutes and 3.4 GB
        on a lightly loaded machine.
-   * - Cover points not hit
-     - Four of the 191 cover points of the top-level testbench (``cp_rd<p>_ids_128``) are not hit and
-       are listed in ``dv/tests/known_failing.txt``. No command holds more than 96 read IDs of a port
-       at once: at 3,000 cycles of read latency DOT, AXPY and SPMM reach 96, CONVERT 50, SPMV 48 and
-       SPGEMM 41. Only SPMV with beta has client quotas that sum to 128, and its staging and index
-       lead never put every client at its quota together. The read engine's bounded proof reaches a
-       full ID table at its reduced size (``rd_engine_reach``).
+   * - Read IDs held per port
+     - No command can hold all 128 read IDs of a port. Every ID that a port holds also holds a reorder
+       slot, the 20 read clients reserve 30 of the 128 slots of a port and share the other 98, and a
+       client takes only its own reserve and the shared pool. SPMV with beta and SPGEMM, whose ID
+       quotas both sum to 128, can therefore hold at most 117 IDs of a port (19 reserved and 98
+       shared slots), SPMM is held to 108 and CONVERT, DOT and AXPY to 96 by their quotas. The
+       cover points of 128 held IDs were removed for this reason. ``spmv_beta_fp32_slow_memory``
+       (3,000 cycles of read latency) holds 111 to 115 IDs per port, and the read engine's bounded
+       proof fills its ID table at its reduced size (``rd_engine_reach``).
    * - Output region check in the testbench
      - The AW check accepts a write into the region of any descriptor whose record has not arrived,
        because the running command cannot be told apart from pending ones at the ports. The guard
        beats of each case cover the rest.
-   * - Read ID reuse
-     - The testbench checks that no ARID is reused while its burst is outstanding, but not the
-       three-cycle gap after RLAST that the interface specification states.
    * - Simulation time with coverage
      - ``make test`` builds with coverage, which slows simulation most in testbenches with wide
        generate loops, such as the gather directory's per-line logic in the SpMV unit testbench.

@@ -227,7 +227,7 @@ Checks
      - memory models
    * - read port equal to ARADDR[9:8], write port equal to AWADDR[8]
      - memory models
-   * - no ARID reused while outstanding on its port
+   * - no ARID issued while its burst is outstanding, or less than three cycles after its RLAST
      - read memory
    * - WLAST on the last beat of each burst, W beats in AW order
      - write memory
@@ -818,9 +818,9 @@ ahead of an older burst cannot be seen either.
      - a burst that completes before an older burst of the port, and an R beat of another ID inside
        an unfinished burst
      - every case with the default memory
-   * - ``cp_rd<p>_ids_128``
-     - 128 read bursts outstanding on one port
-     - none (see `Results`_)
+   * - ``cp_rd<p>_id_reuse_close``
+     - an ARID issued again at most four cycles after the RLAST of its previous burst
+     - most cases with the default memory
    * - ``cp_rd<p>_slverr``, ``cp_rd_decerr``, ``cp_wr<p>_slverr``
      - an SLVERR read beat on each read port, a DECERR read beat, and an SLVERR data write on each
        write port
@@ -926,13 +926,14 @@ cases, 766 passed) reached 99.8% of 6,238 lines and 99.1% of 2,734 branches in `
 requirement of 90% (``make coverage``). 184 of the 194 cover points were hit. That run came before
 the cases of the design review rows R14 to R16, the descriptor check and partial-beat cases and the
 three cover-point cases were added, and before ``cp_status_bounds``, ``cp_wr0_b_reorder`` and
-``cp_wr1_b_reorder`` were removed, so 191 cover points remain. The regression has not been run with
+``cp_wr1_b_reorder`` were removed. The four ``cp_rd<p>_ids_128`` points were removed as well,
+because no command can hold every read ID of a port (doc/known_issues.rst, Read IDs held per port),
+and the four ``cp_rd<p>_id_reuse_close`` points were added, so 191 cover points remain. The regression has not been run with
 coverage since. ``queue_weight_change_pending``, ``queue_reset_data_write_in_flight`` and
 ``spmv_write_error_port0_fp32`` were run with coverage on their own and hit
-``cp_weight_change_pending``, ``cp_reset_mid_write`` and ``cp_wr0_slverr``. The four
-``cp_rd<p>_ids_128`` points stay unhit and are listed in ``dv/tests/known_failing.txt``: at 3,000
-cycles of read latency (``+rd_latency=3000``) DOT, AXPY and SPMM held at most 96 bursts on a port,
-CONVERT 50, SPMV 48 and SPGEMM 41, as the read memories report at the end of each run.
+``cp_weight_change_pending``, ``cp_reset_mid_write`` and ``cp_wr0_slverr``. At 3,000 cycles of read
+latency (``+rd_latency=3000``) ``spmv_beta_fp32_slow_memory`` holds 111 to 115 bursts per port, as
+the read memories report at the end of the run.
 
 Instrumentation slows simulation, most in the testbenches with wide generate loops. The SpMV unit
 throughput case ran 147 seconds with coverage and 29 without it, in two runs on the same RTL whose

@@ -5,7 +5,7 @@ import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from gen_cases import TYPES, big_spmv, random_matrix, single, small_spmv, spmv_desc
+from gen_cases import TYPES, big_spmv, random_matrix, scalars, single, small_spmv, spmv_desc
 from gen_commands import spmm_desc, spmm_scalars
 from irz_case import (FULL, Q_CPL_WRITE, Q_STATUS, REG_ERR_STATUS, REG_IRQ_STATUS, Case,
                       queue_reg)
@@ -26,6 +26,7 @@ PLUSARGS = {
     "queue_abort_record_in_flight": "+wr_latency=20000 +wr_jitter=0",
     "queue_reset_record_in_flight": "+wr_latency=20000 +wr_jitter=0",
     "spmv_big_fp32_slow_memory": "+rd_latency=3000 +rd_jitter=0",
+    "spmv_beta_fp32_slow_memory": "+rd_latency=3000 +rd_jitter=0 +rd_stall=0",
     "queue_reset_data_write_in_flight": "+wr_latency=20000 +wr_jitter=0",
 }
 LARGE_RING = 0x0000_4000_0000_0000
@@ -333,9 +334,18 @@ def case_cpl_ring_65536():
 
 
 def case_big_spmv_slow_memory():
-    # a 3,000-cycle read latency keeps every read ID of a port busy
+    # a 3,000-cycle read latency holds about 49 read IDs of a port at once
     case = Case("spmv_big_fp32_slow_memory", 2014)
     return single(case, big_spmv(case, 0x2C00), q=0)
+
+
+def case_spmv_beta_slow_memory():
+    # beta keeps every SpMV read client busy, so the slow memory fills a port's read IDs as far as
+    # the reorder slots allow, which is short of all 128
+    case = Case("spmv_beta_fp32_slow_memory", 2018)
+    matrix = random_matrix(case, FP32, 256, 2048, 0.04)
+    alpha, beta = scalars(FP32, 1.0, 0.5)
+    return single(case, spmv_desc(case, matrix, alpha=alpha, beta=beta))
 
 
 def case_reset_data_write_in_flight():
@@ -411,6 +421,7 @@ def cover_cases():
     yield case_spmm_bad_leading_dimension
     yield case_cpl_ring_65536
     yield case_big_spmv_slow_memory
+    yield case_spmv_beta_slow_memory
     yield case_reset_data_write_in_flight
     yield case_weight_change_pending
     yield case_write_error_port0

@@ -20,8 +20,14 @@ module irz_tb_axi_rd #(
     longint unsigned due;
   } burst_t;
 
+  localparam longint unsigned ReuseGap = 3;
+
   burst_t bursts[$];
   bit id_busy[RdIdCount];
+  bit id_done[RdIdCount];
+  longint unsigned id_done_edge[RdIdCount];
+  longint unsigned edges;
+  bit ar_waiting;
   int current;
   int unsigned eligible[$];
   rng_t rng;
@@ -46,10 +52,42 @@ module irz_tb_axi_rd #(
     if (!rst_ni) begin
       bursts.delete();
       foreach (id_busy[i]) id_busy[i] = 1'b0;
+      foreach (id_done[i]) id_done[i] = 1'b0;
+      edges = 0;
+      ar_waiting = 1'b0;
       current = -1;
       rsp_o <= '0;
     end else begin
       automatic axi_rd_rsp_t next = rsp_o;
+      edges++;
+
+      // id reuse, checked in the first cycle of ARVALID because the AR is issued there
+      if (req_i.ar_valid && !ar_waiting) begin
+        automatic axi_id_t id = req_i.ar.id;
+        if (id_busy[id]) begin
+          fail($sformatf(
+               "rd port %0d: ARID %0d issued while its burst is outstanding (addr %h)",
+               Port,
+               id,
+               req_i.ar.addr
+               ));
+        end
+        if (id_done[id]) begin
+          automatic longint unsigned gap = edges - id_done_edge[id];
+          if (gap < ReuseGap) begin
+            fail($sformatf(
+                 "rd port %0d: ARID %0d issued %0d cycles after its RLAST at cycle %0d (addr %h)",
+                 Port,
+                 id,
+                 gap,
+                 cycle - gap,
+                 req_i.ar.addr
+                 ));
+          end
+          if (gap < rd_reuse_gap_min[Port]) rd_reuse_gap_min[Port] = gap;
+        end
+      end
+      ar_waiting = req_i.ar_valid && !rsp_o.ar_ready;
 
       // address handshake
       if (req_i.ar_valid && rsp_o.ar_ready) begin
@@ -77,6 +115,8 @@ module irz_tb_axi_rd #(
       if (rsp_o.r_valid && req_i.r_ready) begin
         if (bursts[current].beat == bursts[current].len) begin
           id_busy[bursts[current].id] = 1'b0;
+          id_done[bursts[current].id] = 1'b1;
+          id_done_edge[bursts[current].id] = edges;
           bursts.delete(current);
         end else begin
           bursts[current].beat++;

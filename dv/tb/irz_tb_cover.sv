@@ -30,6 +30,7 @@ module irz_tb_cover #(
   localparam longint unsigned CountLimit = 64'h1_0000_0000;
   localparam int unsigned GlobalRegs = 13;
   localparam int unsigned QueueRegs = 15;
+  localparam longint unsigned CloseReuse = 4;
 
   typedef logic [DescBits-1:0] desc_bits_t;
 
@@ -170,7 +171,7 @@ module irz_tb_cover #(
   logic [NumRd-1:0] rd_reorder;
   logic [NumRd-1:0] rd_interleaved;
   logic [NumRd-1:0] rd_gap;
-  logic [NumRd-1:0] rd_ids_full;
+  logic [NumRd-1:0] rd_reuse_close;
   logic [NumRd-1:0] rd_slverr;
   logic [NumRd-1:0] rd_decerr;
   logic [NumWr-1:0] wr_b_held;
@@ -232,6 +233,9 @@ module irz_tb_cover #(
   int unsigned rd_outstanding[NumRd];
   axi_id_t rd_last_id[NumRd];
   bit rd_last_open[NumRd];
+  bit rd_done[NumRd][RdIdCount];
+  longint unsigned rd_done_cycle[NumRd][RdIdCount];
+  bit rd_ar_waiting[NumRd];
   int unsigned wr_data_open;
   int unsigned wr_record_open;
   bit traffic_since_record;
@@ -926,7 +930,11 @@ module irz_tb_cover #(
       rd_partial[p] = 0;
       rd_outstanding[p] = 0;
       rd_last_open[p] = 1'b0;
-      for (int id = 0; id < int'(RdIdCount); id++) rd_started[p][id] = 1'b0;
+      rd_ar_waiting[p] = 1'b0;
+      for (int id = 0; id < int'(RdIdCount); id++) begin
+        rd_started[p][id] = 1'b0;
+        rd_done[p][id] = 1'b0;
+      end
     end
     wr_data_open = 0;
     wr_record_open = 0;
@@ -964,7 +972,7 @@ module irz_tb_cover #(
       rd_reorder <= '0;
       rd_interleaved <= '0;
       rd_gap <= '0;
-      rd_ids_full <= '0;
+      rd_reuse_close <= '0;
       rd_slverr <= '0;
       rd_decerr <= '0;
       wr_b_held <= '0;
@@ -976,7 +984,7 @@ module irz_tb_cover #(
       automatic logic [NumRd-1:0] reorder_next = '0;
       automatic logic [NumRd-1:0] interleave_next = '0;
       automatic logic [NumRd-1:0] gap_next = '0;
-      automatic logic [NumRd-1:0] ids_next = '0;
+      automatic logic [NumRd-1:0] reuse_next = '0;
       automatic logic [NumRd-1:0] slverr_next = '0;
       automatic logic [NumRd-1:0] decerr_next = '0;
       automatic logic [NumWr-1:0] held_next = '0;
@@ -1013,11 +1021,16 @@ module irz_tb_cover #(
 
       // read ports
       for (int p = 0; p < int'(NumRd); p++) begin
+        // an id issued again within one cycle of the three that the interface requires
+        if (rd_req_i[p].ar_valid && !rd_ar_waiting[p] && rd_done[p][rd_req_i[p].ar.id] &&
+            cycle <= rd_done_cycle[p][rd_req_i[p].ar.id] + CloseReuse) begin
+          reuse_next[p] = 1'b1;
+        end
+        rd_ar_waiting[p] = rd_req_i[p].ar_valid && !rd_rsp_i[p].ar_ready;
         if (rd_req_i[p].ar_valid && rd_rsp_i[p].ar_ready) begin
           automatic axi_id_t id = rd_req_i[p].ar.id;
           rd_order[p][id] = rd_next_order[p]++;
           rd_outstanding[p]++;
-          if (rd_outstanding[p] == RdIdCount) ids_next[p] = 1'b1;
           rd_shape_next[rd_req_i[p].ar.addr[7:6]][rd_req_i[p].ar.len[1:0]] = 1'b1;
           traffic_since_record = 1'b1;
         end
@@ -1034,6 +1047,8 @@ module irz_tb_cover #(
             rd_partial[p]++;
           end
           if (rd_rsp_i[p].r.last) begin
+            rd_done[p][id] = 1'b1;
+            rd_done_cycle[p][id] = cycle;
             if (rd_started[p][id]) begin
               rd_started[p][id] = 1'b0;
               rd_partial[p]--;
@@ -1115,7 +1130,7 @@ module irz_tb_cover #(
       rd_reorder <= reorder_next;
       rd_interleaved <= interleave_next;
       rd_gap <= gap_next;
-      rd_ids_full <= ids_next;
+      rd_reuse_close <= reuse_next;
       rd_slverr <= slverr_next;
       rd_decerr <= decerr_next;
       wr_b_held <= held_next;
@@ -1453,14 +1468,14 @@ module irz_tb_cover #(
   cover property (@(posedge clk_i) rd_interleaved[2]);
   cp_rd3_interleave :
   cover property (@(posedge clk_i) rd_interleaved[3]);
-  cp_rd0_ids_128 :
-  cover property (@(posedge clk_i) rd_ids_full[0]);
-  cp_rd1_ids_128 :
-  cover property (@(posedge clk_i) rd_ids_full[1]);
-  cp_rd2_ids_128 :
-  cover property (@(posedge clk_i) rd_ids_full[2]);
-  cp_rd3_ids_128 :
-  cover property (@(posedge clk_i) rd_ids_full[3]);
+  cp_rd0_id_reuse_close :
+  cover property (@(posedge clk_i) rd_reuse_close[0]);
+  cp_rd1_id_reuse_close :
+  cover property (@(posedge clk_i) rd_reuse_close[1]);
+  cp_rd2_id_reuse_close :
+  cover property (@(posedge clk_i) rd_reuse_close[2]);
+  cp_rd3_id_reuse_close :
+  cover property (@(posedge clk_i) rd_reuse_close[3]);
   cp_rd0_slverr :
   cover property (@(posedge clk_i) rd_slverr[0]);
   cp_rd1_slverr :

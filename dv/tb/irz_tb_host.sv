@@ -668,6 +668,7 @@ module irz_tb_host (
     if (perf_missed != "") fail(perf_missed);
     $display("irq edges %0d, longest record gap %0d cycles", irq_edges, completion_gap_max);
     $display("read IDs held at most per port %p", rd_ids_peak);
+    $display("read ID reuse after RLAST at least per port %p cycles", rd_reuse_gap_min);
     $display("PASS");
     $finish;
   end

@@ -40,11 +40,13 @@ package irz_tb_pkg;
   logic [1:0] rd_err_resp[addr_t];
   int unsigned wr_err_count[addr_t];
 
-  // data requests at the ports, records excluded, and the most read IDs held at once per port
+  // data requests at the ports, records excluded, the most read IDs held at once per port and the
+  // shortest cycles from an RLAST to the next AR of its ID
 
   longint unsigned rd_requests[4];
   longint unsigned wr_requests[2];
   int unsigned rd_ids_peak[4];
+  longint unsigned rd_reuse_gap_min[4] = '{default: Forever};
 
   function automatic longint unsigned data_requests();
     return rd_requests[0] + rd_requests[1] + rd_requests[2] + rd_requests[3] + wr_requests[0] +
