@@ -128,9 +128,6 @@ Weaknesses
        fills and before a W beat is read past the staging buffer's wrap. The read engine's return
        bound cannot fail within 13 cycles, and a read output queue that takes one beat too many first
        fails in cycle 14. Both are checked in simulation only.
-   * - Write engine staging buffer in simulation
-     - No write engine unit test fills the 32-beat staging buffer, so an off-by-one in its room check
-       is caught only by the ``wr_engine`` proof at its reduced size.
    * - Formal scope of the accumulator and B cache
      - ``accum_drain`` runs FP32 SPGEMM with all sums zero, and ``bcache_tags`` covers the B cache
        directory only. SPMM and FP64 drains, the fill order queues, the data banks and the delivery

@@ -220,14 +220,22 @@ region, lie outside every region, cross a granule, or carry beats without strobe
 including during kill.
 
 Each port has its own AXI write memory with random AWREADY and WREADY stalls, an option to hold WREADY
-until an AW has arrived, B latency of 300 cycles plus up to 100 cycles of jitter, and SLVERR and DECERR
-injection. The memory checks every AW against the bursts the clients completed (address, length, data
+until an AW has arrived, B latency of 300 cycles plus up to 100 cycles of jitter, SLVERR and DECERR
+injection, and windows in which AWREADY or WREADY is held low for a set number of cycles in every
+period. The memory checks every AW against the bursts the clients completed (address, length, data
 under strobe, exact strobes, WLAST) and checks that every strobed byte is inside the region. At the end
 the memory image is compared byte for byte with the image expected from the accepted bursts and
 records, so bytes around every region must be unwritten. Error events, ``rec_done_o`` order and
 ``rec_err_o``, ``idle_o`` against the bursts open in the memory and ``rec_idle_o`` are checked every
 cycle, and idle must follow every kill within 40,000 cycles. A watchdog ends a run after 3,000,000
 cycles.
+
+The testbench also counts, per port and from the handshakes, the beats accepted but not yet taken on
+W and the bursts accepted but not yet taken on AW. Out-of-bounds bursts are left out of both counts.
+The first count must never exceed BeatBufDepth plus WOutDepth (35 beats) and the second never
+AwQueueDepth (8). The tests that fill the buffer also require each port to reach 35 beats while a
+client waits, and 8 bursts where AWREADY is held. At the end no AW or W beat may be left unmatched in
+the memory.
 
 .. list-table::
    :header-rows: 1
@@ -259,5 +267,16 @@ cycles.
      - 1-beat bursts, 20-cycle B latency, at least 0.98 AW per cycle per port
    * - wr_testcfg_random, wr_testcfg_outstanding, wr_testcfg_errors_kill
      - IrzTestCfg (16 bursts outstanding per port) with stalls, errors, kills and resets
+   * - wr_stage_full_w_hold, wr_stage_full_strobes
+     - 4-beat bursts from every client on both ports while WREADY is held low, until each port
+       holds 35 beats with a client waiting, then release and check every beat
+   * - wr_stage_wrap_random_wready
+     - short WREADY holds under 60% random WREADY stalls, at least 20 turns of the staging buffer
+       per port
+   * - wr_stage_full_aw_hold
+     - AWREADY held low until 8 bursts wait for their AW, and WREADY held low until the buffer is
+       full
+   * - wr_stage_full_w_after_aw, wr_testcfg_stage_full
+     - the full buffer with WREADY only after an AW, and at IrzTestCfg
 
 Both throughput tests measured 1.000 beats per cycle on each port.

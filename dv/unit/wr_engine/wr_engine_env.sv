@@ -18,6 +18,12 @@ module wr_engine_env #(
   localparam longint unsigned RecArea = 64'h0000_0100_0000_0000;
   localparam int unsigned KillDrainBound = 40000;
 
+  // beats a port can hold between acceptance and the W handshake, and bursts between acceptance
+  // and the AW handshake
+  localparam int unsigned PortBeatRoom = irz_wr_engine_pkg::BeatBufDepth +
+      irz_wr_engine_pkg::WOutDepth;
+  localparam int unsigned PortBurstRoom = irz_wr_engine_pkg::AwQueueDepth;
+
   // settings
   string                            cfg_name;
   bit                               selected;
@@ -41,6 +47,12 @@ module wr_engine_env #(
   int                               min_rate;
   int                               w_after_aw;
   int                               stripe;
+  int                               w_hold;
+  int                               aw_hold;
+  int                               hold_period;
+  int                               expect_full;
+  int                               expect_aw_full;
+  int                               min_wraps;
   longint unsigned                  max_cycles;
 
   logic                             clk;
@@ -127,6 +139,14 @@ module wr_engine_env #(
   longint unsigned         w_beats           [  NumPorts];
   longint unsigned         w_first           [  NumPorts];
   longint unsigned         w_last            [  NumPorts];
+  int                      hold_offset       [  NumPorts];
+
+  // occupancy of each port, counted from the handshakes
+  int                      held_beats        [  NumPorts];
+  int                      held_bursts       [  NumPorts];
+  int                      peak_beats        [  NumPorts];
+  int                      peak_bursts       [  NumPorts];
+  int                      full_stalls       [  NumPorts];
 
   function automatic int urand(int n);
     return (n <= 0) ? 0 : int'($urandom % n);
@@ -352,6 +372,74 @@ module wr_engine_env #(
     end
   end
 
+  // port occupancy
+  // The handshakes are sampled on the falling edge, where the queues of the clients and the
+  // memory model are stable. Out-of-bounds bursts are not counted, because their drop is not seen
+  // at the ports, so the counts never run ahead of the engine.
+  always @(negedge clk) begin
+    wr_burst b;
+    int p;
+    if (cycle == 0) begin
+      // before the first clock edge, and always in the environment that is not selected
+    end else if (!rst_n) begin
+      for (int i = 0; i < NumPorts; i++) begin
+        held_beats[i]  = 0;
+        held_bursts[i] = 0;
+      end
+    end else begin
+      for (int c = 0; c < NumClients; c++) begin
+        if (client_q[c].size() == 0) begin
+          continue;
+        end
+        b = client_q[c][0];
+        p = port_of(b.addr);
+        if (kill && beat_idx[c] != 0 && b.in_region) begin
+          held_beats[p] -= beat_idx[c];
+          held_bursts[p]--;
+        end
+        if (beat_valid[c] && beat_ready[c] && b.in_region) begin
+          held_beats[p]++;
+          if (beat_idx[c] == 0) begin
+            held_bursts[p]++;
+          end
+        end
+        if (beat_valid[c] && !beat_ready[c] && !kill && held_beats[p] == PortBeatRoom) begin
+          full_stalls[p]++;
+        end
+      end
+      if (rec_valid && rec_ready) begin
+        p = port_of(rec.addr);
+        held_beats[p]++;
+        held_bursts[p]++;
+      end
+      for (int i = 0; i < NumPorts; i++) begin
+        if (axi_req[i].w_valid && axi_rsp[i].w_ready) begin
+          held_beats[i]--;
+        end
+        if (axi_req[i].aw_valid && axi_rsp[i].aw_ready) begin
+          held_bursts[i]--;
+        end
+        if (held_beats[i] < 0 || held_bursts[i] < 0) begin
+          $fatal(1, "tb: port %0d sent more W beats or AWs than were accepted", i);
+        end
+        if (held_beats[i] > PortBeatRoom) begin
+          $fatal(1, "tb: port %0d holds %0d beats before W, room for %0d", i, held_beats[i],
+                 PortBeatRoom);
+        end
+        if (held_bursts[i] > PortBurstRoom) begin
+          $fatal(1, "tb: port %0d holds %0d bursts before AW, room for %0d", i, held_bursts[i],
+                 PortBurstRoom);
+        end
+        if (held_beats[i] > peak_beats[i]) begin
+          peak_beats[i] = held_beats[i];
+        end
+        if (held_bursts[i] > peak_bursts[i]) begin
+          peak_bursts[i] = held_bursts[i];
+        end
+      end
+    end
+  end
+
   // axi write memory model, one per port
   for (genvar p = 0; p < NumPorts; p++) begin : gen_mem
     always @(posedge clk) begin
@@ -361,6 +449,8 @@ module wr_engine_env #(
       wr_burst b;
       longint unsigned addr;
       longint unsigned due;
+      bit aw_open;
+      bit w_open;
       if (!rst_n) begin
         aw_q[p].delete();
         w_q[p].delete();
@@ -505,12 +595,14 @@ module wr_engine_env #(
           b_addr_q[p].push_back(addr);
         end
 
-        // next cycle's handshake signals
-        axi_rsp[p].aw_ready <= (urand(100) >= aw_stall_pct);
+        // next cycle's handshake signals, with ready held low for the first part of each period
+        aw_open = ((cycle + hold_offset[p]) % hold_period) >= aw_hold;
+        w_open  = ((cycle + hold_offset[p]) % hold_period) >= w_hold;
+        axi_rsp[p].aw_ready <= aw_open && (urand(100) >= aw_stall_pct);
         if (w_after_aw != 0) begin
-          axi_rsp[p].w_ready <= (aw_q[p].size() != 0) && (urand(100) >= w_stall_pct);
+          axi_rsp[p].w_ready <= w_open && (aw_q[p].size() != 0) && (urand(100) >= w_stall_pct);
         end else begin
-          axi_rsp[p].w_ready <= (urand(100) >= w_stall_pct);
+          axi_rsp[p].w_ready <= w_open && (urand(100) >= w_stall_pct);
         end
         if (b_q[p].size() != 0 && b_q[p][0].due <= cycle + 1) begin
           axi_rsp[p].b_valid <= 1'b1;
@@ -938,6 +1030,27 @@ module wr_engine_env #(
     end
   endtask
 
+  task automatic check_occupancy();
+    for (int p = 0; p < NumPorts; p++) begin
+      $display("tb: port %0d held at most %0d beats and %0d bursts, %0d client stalls while full",
+               p, peak_beats[p], peak_bursts[p], full_stalls[p]);
+      if (aw_q[p].size() != 0 || w_q[p].size() != 0) begin
+        $fatal(1, "tb: port %0d ended with %0d aw and %0d w left over", p, aw_q[p].size(),
+               w_q[p].size());
+      end
+      if (expect_full != 0 && (peak_beats[p] != PortBeatRoom || full_stalls[p] == 0)) begin
+        $fatal(1, "tb: port %0d never filled its %0d beats with a client waiting", p, PortBeatRoom);
+      end
+      if (expect_aw_full != 0 && peak_bursts[p] != PortBurstRoom) begin
+        $fatal(1, "tb: port %0d never held %0d bursts before AW", p, PortBurstRoom);
+      end
+      if (w_beats[p] < longint'(min_wraps) * irz_wr_engine_pkg::BeatBufDepth) begin
+        $fatal(1, "tb: port %0d carried %0d w beats, fewer than %0d buffer turns", p, w_beats[p],
+               min_wraps);
+      end
+    end
+  endtask
+
   initial begin
     // start high so the first reset is an edge that the asynchronous flops see
     rst_n = 1'b1;
@@ -974,6 +1087,12 @@ module wr_engine_env #(
       min_rate = 0;
       w_after_aw = 0;
       stripe = 2048;
+      w_hold = 0;
+      aw_hold = 0;
+      hold_period = 1000;
+      expect_full = 0;
+      expect_aw_full = 0;
+      min_wraps = 0;
       max_cycles = 3000000;
       void'($value$plusargs("seed=%d", seed));
       void'($value$plusargs("cmds=%d", num_cmds));
@@ -995,8 +1114,17 @@ module wr_engine_env #(
       void'($value$plusargs("min_rate=%d", min_rate));
       void'($value$plusargs("w_after_aw=%d", w_after_aw));
       void'($value$plusargs("stripe=%d", stripe));
+      void'($value$plusargs("w_hold=%d", w_hold));
+      void'($value$plusargs("aw_hold=%d", aw_hold));
+      void'($value$plusargs("hold_period=%d", hold_period));
+      void'($value$plusargs("expect_full=%d", expect_full));
+      void'($value$plusargs("expect_aw_full=%d", expect_aw_full));
+      void'($value$plusargs("min_wraps=%d", min_wraps));
       void'($value$plusargs("max_cycles=%d", max_cycles));
       void'($urandom(seed));
+      for (int p = 0; p < NumPorts; p++) begin
+        hold_offset[p] = urand(hold_period);
+      end
       $display("tb: config %s, seed %0d, %0d commands", CfgName, seed, num_cmds);
 
       wait_cycles(3 + urand(3));
@@ -1015,6 +1143,7 @@ module wr_engine_env #(
       wait_cycles(4);
       compare_memory();
       check_rate();
+      check_occupancy();
       if (oob_pct > 0 && kill_pct == 0 && reset_pct == 0 && stat_bounds == 0) begin
         $fatal(1, "tb: out-of-bounds bursts were sent but no bounds error was reported");
       end
