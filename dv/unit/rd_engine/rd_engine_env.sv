@@ -13,12 +13,22 @@ module rd_engine_env #(
   localparam int unsigned KillIdleBound = 2;
   localparam int unsigned DrainIdleBound = 4;
   localparam int unsigned ClientSpan = 65536;
+  localparam int unsigned NumSlots = Cfg.RdIds;
+  localparam int unsigned OutFifoDepth = 3;
+  // the beat is registered, its id is free the cycle after, the owner's count is lowered and the id
+  // becomes the free candidate the cycle after that, and ARVALID follows the grant by one cycle. an
+  // id therefore returns on AR no earlier than 4 cycles after its RLAST handshake, one more than the
+  // interface specification promises the memory.
+  localparam int unsigned MinIdReuseGap = 4;
+  localparam int unsigned SettleCycles = 50;
 
   typedef enum int {
     ModeRandom,
     ModeCollide,
     ModeRate,
-    ModeKillHeld
+    ModeKillHeld,
+    ModeSlotHold,
+    ModeIdReuse
   } mode_e;
 
   typedef struct {
@@ -34,17 +44,17 @@ module rd_engine_env #(
   irz_err_t                         err;
   logic            [NumClients-1:0] req_valid;
   logic            [NumClients-1:0] req_ready;
-  irz_rd_req_t                      req             [NumClients];
+  irz_rd_req_t                      req              [NumClients];
   logic            [NumClients-1:0] rsp_valid;
   logic            [NumClients-1:0] rsp_ready;
-  irz_rd_rsp_t                      rsp             [NumClients];
-  axi_rd_req_t                      axi_req         [  NumPorts];
-  axi_rd_rsp_t                      axi_rsp         [  NumPorts];
+  irz_rd_rsp_t                      rsp              [NumClients];
+  axi_rd_req_t                      axi_req          [  NumPorts];
+  axi_rd_rsp_t                      axi_rsp          [  NumPorts];
 
   // memory side
-  int unsigned                      mem_outstanding [  NumPorts];
-  longint unsigned                  mem_beats       [  NumPorts];
-  longint unsigned                  mem_last_beat   [  NumPorts];
+  int unsigned                      mem_outstanding  [  NumPorts];
+  longint unsigned                  mem_beats        [  NumPorts];
+  longint unsigned                  mem_last_beat    [  NumPorts];
 
   // test state
   mode_e                            mode;
@@ -56,22 +66,40 @@ module rd_engine_env #(
   logic            [NumClients-1:0] clients;
   bit                               generate_on;
   bit                               rsp_hold;
-  burst_rec_t                       expect_q        [NumClients] [$];
-  int unsigned                      beat_pos        [NumClients];
-  int unsigned                      issued          [NumClients];
-  int unsigned                      delivered       [NumClients];
-  longint unsigned                  beats_out       [NumClients];
-  longint unsigned                  seq_granule     [NumClients];
+  logic            [NumClients-1:0] rsp_held;
+  int unsigned                      limit            [NumClients];
+  logic            [           1:0] fixed_len        [NumClients];
+  burst_rec_t                       expect_q         [NumClients] [         $];
+  int unsigned                      beat_pos         [NumClients];
+  int unsigned                      issued           [NumClients];
+  int unsigned                      delivered        [NumClients];
+  longint unsigned                  beats_out        [NumClients];
+  longint unsigned                  seq_granule      [NumClients];
   longint unsigned                  err_bursts_seen;
   longint unsigned                  err_events;
   longint unsigned                  kill_start;
   bit                               kill_prev;
 
+  // ids and slots seen at the ports
+  int unsigned                      ids_held         [  NumPorts] [NumClients];
+  int unsigned                      ids_peak         [  NumPorts] [NumClients];
+  int                               slots_held       [  NumPorts] [NumClients];
+  int unsigned                      ars              [  NumPorts] [NumClients];
+  int                               id_client        [  NumPorts] [ Cfg.RdIds];
+  axi_addr_t                        id_addr          [  NumPorts] [ Cfg.RdIds];
+  bit                               id_landed        [  NumPorts] [ Cfg.RdIds];
+  longint unsigned                  id_land_cycle    [  NumPorts] [ Cfg.RdIds];
+  longint unsigned                  port_event_cycle;
+  longint unsigned                  reuse_gap_min;
+  longint unsigned                  reuse_at_min;
+  longint unsigned                  reuse_held_data;
+
   irz_rd_engine #(
-      .Cfg       (Cfg),
-      .axi_req_t (axi_rd_req_t),
-      .axi_rsp_t (axi_rd_rsp_t),
-      .NumClients(NumClients)
+      .Cfg           (Cfg),
+      .axi_req_t     (axi_rd_req_t),
+      .axi_rsp_t     (axi_rd_rsp_t),
+      .NumClients    (NumClients),
+      .ClientOutDepth(OutFifoDepth)
   ) u_dut (
       .clk_i      (clk),
       .rst_ni     (rst_n),
@@ -118,7 +146,7 @@ module rd_engine_env #(
 
   function automatic bit all_expected_done();
     for (int c = 0; c < NumClients; c++) begin
-      if (clients[c] && ((generate_on && issued[c] < bursts) || expect_q[c].size() != 0 ||
+      if (clients[c] && ((generate_on && issued[c] < limit[c]) || expect_q[c].size() != 0 ||
                          req_valid[c])) begin
         return 1'b0;
       end
@@ -139,9 +167,9 @@ module rd_engine_env #(
         r.len  = 2'd3;
         seq_granule[c]++;
       end
-      ModeCollide: begin
+      ModeCollide, ModeSlotHold, ModeIdReuse: begin
         r.addr = base + axi_addr_t'(seq_granule[c] * GranuleBytes * NumPorts);
-        r.len  = 2'd3;
+        r.len  = fixed_len[c];
         seq_granule[c]++;
       end
       default: begin
@@ -153,6 +181,135 @@ module rd_engine_env #(
       end
     endcase
     return r;
+  endfunction
+
+  function automatic int port_of(axi_addr_t addr);
+    return int'((addr / GranuleBytes) % NumPorts);
+  endfunction
+
+  function automatic int client_of(axi_addr_t addr);
+    return int'(addr >> 24) - 1;
+  endfunction
+
+  // a slot is freed when its last beat enters the output fifo, which can be before the client takes
+  // that beat, so count the bursts of port p that may already sit there.
+  function automatic int slots_in_flight(int p, int c);
+    int room;
+    int left;
+    int n;
+    room = OutFifoDepth;
+    n = 0;
+    foreach (expect_q[c][k]) begin
+      left = int'(expect_q[c][k].len) + 1 - ((k == 0) ? int'(beat_pos[c]) : 0);
+      if (left > room) break;
+      room -= left;
+      if (port_of(expect_q[c][k].addr) == p) n++;
+    end
+    return n;
+  endfunction
+
+  function automatic bit burst_waiting(int c, axi_addr_t addr);
+    foreach (expect_q[c][k]) begin
+      if (expect_q[c][k].addr == addr) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void clear_ports();
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int c = 0; c < NumClients; c++) begin
+        ids_held[p][c]   = 0;
+        slots_held[p][c] = 0;
+      end
+      for (int i = 0; i < Cfg.RdIds; i++) begin
+        id_client[p][i] = -1;
+        id_landed[p][i] = 1'b0;
+      end
+    end
+  endfunction
+
+  function automatic void check_slots(int p, int c);
+    int held;
+    int slack;
+    held  = 0;
+    slack = 0;
+    if (slots_held[p][c] > int'(rd_slot_cap(Cfg, c)) + slots_in_flight(p, c)) begin
+      $fatal(1, "port %0d: client %0d holds %0d slots, over its cap of %0d", p, c,
+             slots_held[p][c], rd_slot_cap(Cfg, c));
+    end
+    for (int k = 0; k < NumClients; k++) begin
+      held += slots_held[p][k];
+      slack += slots_in_flight(p, k);
+    end
+    if (held > int'(NumSlots) + slack) begin
+      $fatal(1, "port %0d: %0d slots held, more than the %0d of the port", p, held, NumSlots);
+    end
+  endfunction
+
+  // id reuse, id quotas and slot caps, counted from AR to RLAST and from AR to the last beat read
+  function automatic void watch_ports();
+    for (int p = 0; p < NumPorts; p++) begin
+      if (axi_rsp[p].r_valid && axi_req[p].r_ready) begin
+        int id;
+        id = int'(axi_rsp[p].r.id);
+        port_event_cycle = tb_cycle;
+        if (axi_rsp[p].r.last && id < int'(Cfg.RdIds) && id_client[p][id] >= 0 &&
+            !id_landed[p][id]) begin
+          ids_held[p][id_client[p][id]]--;
+          id_landed[p][id] = 1'b1;
+          id_land_cycle[p][id] = tb_cycle;
+        end
+      end
+
+      if (axi_req[p].ar_valid && axi_rsp[p].ar_ready) begin
+        int id;
+        int c;
+        longint unsigned gap;
+        id = int'(axi_req[p].ar.id);
+        c = client_of(axi_req[p].ar.addr);
+        port_event_cycle = tb_cycle;
+        if (c < 0 || c >= int'(NumClients) || id >= int'(Cfg.RdIds)) begin
+          $fatal(1, "port %0d: AR id %0d address 0x%0h belongs to no client", p, id,
+                 axi_req[p].ar.addr);
+        end
+        if (id_landed[p][id]) begin
+          gap = tb_cycle - id_land_cycle[p][id];
+          if (gap < MinIdReuseGap) begin
+            $fatal(1, "port %0d: id %0d issued again %0d cycles after its last beat", p, id, gap);
+          end
+          if (gap < reuse_gap_min) begin
+            reuse_gap_min = gap;
+            reuse_at_min  = 0;
+          end
+          if (gap == reuse_gap_min) reuse_at_min++;
+          if (id_client[p][id] != c && burst_waiting(id_client[p][id], id_addr[p][id])) begin
+            reuse_held_data++;
+          end
+        end
+        if (ids_held[p][c] >= rd_quota(Cfg, c)) begin
+          $fatal(1, "port %0d: client %0d issued an id with %0d held, its quota is %0d", p, c,
+                 ids_held[p][c], rd_quota(Cfg, c));
+        end
+        ids_held[p][c]++;
+        if (ids_held[p][c] > ids_peak[p][c]) ids_peak[p][c] = ids_held[p][c];
+        ars[p][c]++;
+        id_client[p][id] = c;
+        id_addr[p][id]   = axi_req[p].ar.addr;
+        id_landed[p][id] = 1'b0;
+
+        // ARs that leave during kill carry discarded ids, which hold no slot
+        if (!kill) begin
+          slots_held[p][c]++;
+          check_slots(p, c);
+        end
+      end
+    end
+
+    if (kill) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        for (int c = 0; c < NumClients; c++) slots_held[p][c] = 0;
+      end
+    end
   endfunction
 
   // clients
@@ -194,6 +351,10 @@ module rd_engine_env #(
             beat_pos[c] = 0;
             void'(expect_q[c].pop_front());
             delivered[c]++;
+            slots_held[port_of(b.addr)][c]--;
+            if (slots_held[port_of(b.addr)][c] < 0) begin
+              $fatal(1, "client %0d: burst 0x%0h returned without an AR", c, b.addr);
+            end
             if (e.hit) err_bursts_seen++;
           end else begin
             beat_pos[c]++;
@@ -205,7 +366,8 @@ module rd_engine_env #(
           expect_q[c].delete();
           beat_pos[c] = 0;
         end else if (!req_valid[c] || req_ready[c]) begin
-          if (clients[c] && generate_on && issued[c] + 32'(req_valid[c] && req_ready[c]) < bursts &&
+          if (clients[c] && generate_on &&
+              issued[c] + 32'(req_valid[c] && req_ready[c]) < limit[c] &&
               $urandom_range(
                   99
               ) < req_rate) begin
@@ -215,8 +377,11 @@ module rd_engine_env #(
             req_valid[c] <= 1'b0;
           end
         end
-        rsp_ready[c] <= !rsp_hold && ($urandom_range(99) < rsp_rate);
+        rsp_ready[c] <= !rsp_hold && !rsp_held[c] && ($urandom_range(99) < rsp_rate);
       end
+      watch_ports();
+    end else begin
+      clear_ports();
     end
   end
 
@@ -357,6 +522,133 @@ module rd_engine_env #(
     end
   endtask
 
+  // wait until no burst is owed and the ports have been quiet for a while
+  task automatic wait_settled(string what);
+    longint unsigned start;
+    start = tb_cycle;
+    wait_cycles(SettleCycles);
+    while (total_outstanding() != 0 || tb_cycle < port_event_cycle + SettleCycles) begin
+      @(posedge clk);
+      if (tb_cycle > start + 4 * (tb_latency + tb_jitter) + 20000) begin
+        $fatal(1, "%s: ports still busy after %0d cycles", what, tb_cycle - start);
+      end
+    end
+  endtask
+
+  task automatic wait_delivered(int c, string what);
+    longint unsigned start;
+    start = tb_cycle;
+    while (delivered[c] < limit[c]) begin
+      @(posedge clk);
+      if (tb_cycle > start + 4 * (tb_latency + tb_jitter) + 20000) begin
+        $fatal(1, "%s: client %0d returned %0d of %0d bursts", what, c, delivered[c], limit[c]);
+      end
+    end
+  endtask
+
+  task automatic expect_held(int c, int unsigned bursts_held, string what);
+    if (ars[0][c] != bursts_held || slots_held[0][c] != int'(bursts_held) || ids_held[0][c] != 0 ||
+        delivered[c] != 0) begin
+      $fatal(1, "%s: client %0d has %0d ARs, %0d slots, %0d ids, %0d returned, expected %0d held",
+             what, c, ars[0][c], slots_held[0][c], ids_held[0][c], delivered[c], bursts_held);
+    end
+  endtask
+
+  // a held client at its slot cap with every id landed, beside held clients that fill the rest
+  task automatic run_slot_hold();
+    int a;
+    int b;
+    int c;
+    int unsigned cap_a;
+    int unsigned rest;
+    a = RdConvert0;
+    b = RdVecX;
+    c = RdVecY;
+    cap_a = rd_slot_cap(Cfg, a);
+    rest = NumSlots - cap_a;
+    if (cap_a >= NumSlots || rd_slot_cap(Cfg, b) + rd_slot_cap(Cfg, c) <= rest) begin
+      $fatal(1, "slot_hold: the slot caps of this configuration cannot fill the pool");
+    end
+
+    rsp_held[a] = 1'b1;
+    rsp_held[b] = 1'b1;
+    rsp_held[c] = 1'b1;
+    limit[a] = cap_a + 2;
+    generate_on = 1'b1;
+    wait_settled("slot_hold: first client");
+    expect_held(a, cap_a, "slot_hold: first client at its cap");
+
+    limit[b] = rd_slot_cap(Cfg, b) + 2;
+    limit[c] = rd_slot_cap(Cfg, c) + 2;
+    wait_settled("slot_hold: pool");
+    expect_held(a, cap_a, "slot_hold: first client beside a full pool");
+    if (ars[0][b] + ars[0][c] != rest || slots_held[0][b] + slots_held[0][c] != int'(rest)) begin
+      $fatal(1, "slot_hold: clients %0d and %0d took %0d slots, expected the %0d left in the pool",
+             b, c, ars[0][b] + ars[0][c], rest);
+    end
+    $display("slot_hold: client %0d holds %0d slots with no id, clients %0d and %0d hold %0d", a,
+             cap_a, b, c, rest);
+
+    // the first client reads its bursts while the others still hold theirs
+    rsp_held[a] = 1'b0;
+    wait_delivered(a, "slot_hold: first client");
+    wait_settled("slot_hold: refill");
+    rsp_held[b] = 1'b0;
+    rsp_held[c] = 1'b0;
+    while (!all_expected_done()) begin
+      @(posedge clk);
+    end
+  endtask
+
+  // ids of a held client reissued to streaming clients, then each client back at its full quota
+  task automatic run_id_reuse();
+    int a;
+    int b;
+    int c;
+    int trio[3];
+    int unsigned stream;
+    if (!$value$plusargs("stream=%d", stream)) stream = 200;
+    a = RdConvert0;
+    b = RdVecX;
+    c = RdVecY;
+    trio = '{a, b, c};
+
+    rsp_held[a] = 1'b1;
+    limit[a] = rd_slot_cap(Cfg, a);
+    generate_on = 1'b1;
+    wait_settled("id_reuse: held client");
+    expect_held(a, rd_slot_cap(Cfg, a), "id_reuse: held client");
+
+    limit[b] = stream;
+    limit[c] = stream;
+    wait_delivered(b, "id_reuse: streaming");
+    wait_delivered(c, "id_reuse: streaming");
+    wait_settled("id_reuse: streaming");
+    expect_held(a, rd_slot_cap(Cfg, a), "id_reuse: held client after streaming");
+    if (reuse_held_data == 0) begin
+      $fatal(1, "id_reuse: no id was issued again while its old owner held the data");
+    end
+    $display("id_reuse: %0d ids issued again while the old owner held the data", reuse_held_data);
+
+    rsp_held[a] = 1'b0;
+    wait_delivered(a, "id_reuse: held client");
+
+    // a count left high would keep a client below its quota
+    tb_latency = 200;
+    foreach (trio[k]) begin
+      ids_peak[0][trio[k]] = 0;
+      limit[trio[k]] += rd_quota(Cfg, trio[k]) + 2;
+      wait_delivered(trio[k], "id_reuse: quota");
+      if (ids_peak[0][trio[k]] != rd_quota(Cfg, trio[k])) begin
+        $fatal(1, "id_reuse: client %0d held at most %0d ids, its quota is %0d", trio[k],
+               ids_peak[0][trio[k]], rd_quota(Cfg, trio[k]));
+      end
+    end
+    while (!all_expected_done()) begin
+      @(posedge clk);
+    end
+  endtask
+
   task automatic run_rate();
     longint unsigned start_beats[NumPorts];
     longint unsigned start_cycle;
@@ -396,6 +688,11 @@ module rd_engine_env #(
     rsp_ready = '0;
     generate_on = 1'b0;
     rsp_hold = 1'b0;
+    rsp_held = '0;
+    port_event_cycle = 0;
+    reuse_gap_min = '1;
+    reuse_at_min = 0;
+    reuse_held_data = 0;
     err_bursts_seen = 0;
     err_events = 0;
     kill_start = 0;
@@ -407,12 +704,24 @@ module rd_engine_env #(
       beats_out[c] = 0;
       beat_pos[c] = 0;
       seq_granule[c] = 0;
+      fixed_len[c] = 2'd3;
+      for (int p = 0; p < NumPorts; p++) begin
+        ars[p][c] = 0;
+        ids_peak[p][c] = 0;
+      end
     end
+    clear_ports();
     wait (run === 1'b1);
 
     if (!$value$plusargs("mode=%s", mode_name)) mode_name = "random";
-    mode = (mode_name == "collide") ? ModeCollide :
-        (mode_name == "rate") ? ModeRate : (mode_name == "kill_held") ? ModeKillHeld : ModeRandom;
+    case (mode_name)
+      "collide": mode = ModeCollide;
+      "rate": mode = ModeRate;
+      "kill_held": mode = ModeKillHeld;
+      "slot_hold": mode = ModeSlotHold;
+      "id_reuse": mode = ModeIdReuse;
+      default: mode = ModeRandom;
+    endcase
     if (!$value$plusargs("bursts=%d", bursts)) bursts = 200;
     if (!$value$plusargs("req_rate=%d", req_rate)) req_rate = 70;
     if (!$value$plusargs("rsp_rate=%d", rsp_rate)) rsp_rate = 70;
@@ -433,6 +742,20 @@ module rd_engine_env #(
       req_rate = 100;
       rsp_rate = 100;
     end
+    for (int c = 0; c < NumClients; c++) limit[c] = bursts;
+    if (mode == ModeSlotHold || mode == ModeIdReuse) begin
+      clients = '0;
+      clients[RdConvert0] = 1'b1;
+      clients[RdVecX] = 1'b1;
+      clients[RdVecY] = 1'b1;
+      req_rate = 100;
+      rsp_rate = 100;
+      for (int c = 0; c < NumClients; c++) limit[c] = 0;
+    end
+    if (mode == ModeIdReuse) begin
+      fixed_len[RdVecX] = 2'd0;
+      fixed_len[RdVecY] = 2'd0;
+    end
 
     wait_cycles(5);
     rst_n <= 1'b1;
@@ -442,6 +765,8 @@ module rd_engine_env #(
       ModeCollide: run_collide();
       ModeRate: run_rate();
       ModeKillHeld: run_kill_held();
+      ModeSlotHold: run_slot_hold();
+      ModeIdReuse: run_id_reuse();
       default: run_random();
     endcase
 
@@ -465,6 +790,11 @@ module rd_engine_env #(
       $fatal(1, "%0d bursts returned with errors but no error event", err_bursts_seen);
     end
     $display("error bursts returned %0d, error events %0d", err_bursts_seen, err_events);
+    if (reuse_at_min != 0) begin
+      $display(
+          "ids: reissued %0d cycles after RLAST at the earliest (%0d times), %0d with data held",
+          reuse_gap_min, reuse_at_min, reuse_held_data);
+    end
     $display("PASS");
     $finish;
   end
