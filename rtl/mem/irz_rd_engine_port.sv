@@ -108,8 +108,11 @@ module irz_rd_engine_port #(
   logic             [ SlotUsedW-1:0] shared_used_q;
   logic             [NumClients-1:0] slot_inc;
   logic             [NumClients-1:0] slot_dec;
-  logic             [NumClients-1:0] shared_inc;
-  logic             [NumClients-1:0] shared_dec;
+  logic             [NumClients-1:0] shared_free;
+  logic             [NumClients-1:0] shared_take;
+  logic             [ SlotUsedW-1:0] shared_kept;
+  logic             [ SlotUsedW-1:0] shared_kept_plus;
+  logic                              shared_grant_take;
   irz_pkg::axi_ax_t                  ar_in;
   logic                              ar_in_ready;
 
@@ -281,9 +284,10 @@ module irz_rd_engine_port #(
       end
     end
 
-    // slots past the reserve are drawn from the shared pool
-    assign shared_inc[c] = slot_inc[c] && !slot_dec[c] && !below_reserve[c];
-    assign shared_dec[c] = slot_dec[c] && !slot_inc[c] && (slot_used_q[c] > SlotUsedW'(Reserve));
+    // slots past the reserve are drawn from the shared pool. a client that issues and frees in the
+    // same cycle keeps its count, and its grant adds back the slot it would have returned.
+    assign shared_free[c] = slot_dec[c] && (slot_used_q[c] > SlotUsedW'(Reserve));
+    assign shared_take[c] = (slot_dec[c]) ? shared_free[c] : !below_reserve[c];
 
     // the owner of a landed id is looked up one cycle after its last beat, off the beat path
     assign id_dec = land_valid_q && (owner_q[land_id_q] == ClientW'(c));
@@ -303,14 +307,18 @@ module irz_rd_engine_port #(
     end
   end
 
+  // the issue grant settles late, so both sums are formed ahead of it and the grant only selects
+  assign shared_kept = shared_used_q - SlotUsedW'($countones(shared_free));
+  assign shared_kept_plus = shared_used_q + 1'b1 - SlotUsedW'($countones(shared_free));
+  assign shared_grant_take = |(issue_grant & shared_take);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       shared_used_q <= '0;
     end else if (kill_i) begin
       shared_used_q <= '0;
     end else begin
-      shared_used_q <= shared_used_q + SlotUsedW'($countones(shared_inc)) -
-          SlotUsedW'($countones(shared_dec));
+      shared_used_q <= (shared_grant_take) ? shared_kept_plus : shared_kept;
     end
   end
 

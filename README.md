@@ -134,10 +134,10 @@ and area:
 
 | module | cells | area (um2) | worst setup slack (ps) | measured by |
 |---|---|---|---|---|
-| irz_cmd_proc | 86,233 | 16,135 | +1,384.0 | `make synth TOP=irz_cmd_proc` |
+| irz_cmd_proc | 106,055 | 18,479 | +1,351.9 | `make synth TOP=irz_cmd_proc` |
 | irz_rd_engine | 705,861 | 119,807 | +336.2 | `make synth TOP=irz_rd_engine` |
-| irz_wr_engine | 54,097 | 9,767 | +956.3 | `make synth TOP=irz_wr_engine` |
-| irz_meta_fetch | 341,580 | 72,929 | +475.9 | `make synth TOP=irz_meta_fetch` |
+| irz_wr_engine | 52,946 | 9,891 | +589.4 | `make synth TOP=irz_wr_engine` |
+| irz_meta_fetch | 339,872 | 73,063 | +475.9 | `make synth TOP=irz_meta_fetch` |
 | irz_bcache | 295,084 | 126,454 | +199.2 | `make synth TOP=irz_bcache` |
 | irz_gemm_feed | 109,655 | 38,091 | +1,222.2 | `make synth TOP=irz_gemm_feed` |
 | irz_accum | 171,625 | 91,775 | +906.4 | `make synth TOP=irz_accum` |
