@@ -42,7 +42,11 @@ Structure
    * - irz_spmv_stage
      - A requests of the unit (RdSpmvA0 to RdSpmvA3) and the staging RAM
    * - irz_spmv_gather
-     - gather cache directory, data banks and fills (RdGather0, RdGather1)
+     - gather cache lookups, victim choice, data banks and fills (RdGather0, RdGather1)
+   * - irz_spmv_gather_group
+     - 16 sets of the directory (4 at the test configuration) and the lookup read of the group
+   * - irz_spmv_gather_set
+     - one directory set: tags, valid, fill state and pin count of each way, and the recency matrix
    * - irz_scale
      - scaling stage of SPMV and SPMM: command mode, lane input register, lane groups, result tags,
        sticky flags, and the RdYOld and WrSpmvY channels of both commands
@@ -105,7 +109,8 @@ A values are requested per context in bursts of up to 4 beats inside one granule
 A channel, and only when the staging words for the whole burst are free. Contexts with less than half
 of their staging words in use, such as a context at the start of a row, are picked first. The staging
 RAM of a unit holds ``Cfg.StageBlocksPerCtx`` 64-byte words per context (32 words, 64 KB per unit at
-the default configuration). A word is the natural beat of the values array, so an FP32 block takes
+the default configuration), in banks of 128 words that each have a RAM instance and an address
+gated with the bank's enable. A word is the natural beat of the values array, so an FP32 block takes
 one word, an FP64 block two, and a word holds two BF16 or four INT8 blocks. A word is freed when the
 last block of the row that uses it has been read out. Responses are written in the order of the
 unit's tag queue, so a slow context never blocks the channel.
@@ -169,8 +174,13 @@ therefore lag the grants by one cycle, and the lookups of that cycle see the reg
 over the set they read. A line allocated in the previous cycle is valid, not filled and compared
 against its new tag, a granted line counts as pinned, and a touched way is the most recent of its
 set. The units see exactly the grants, slots and fill state of a directory written in the grant
-cycle. No cell of the directory is wider than one set, which keeps the synthesis checks of the flow
-short.
+cycle.
+
+Each set is a module of its own (irz_spmv_gather_set) that takes its set number as an input. The
+set returns its state to a lookup only when the lookup's set number matches, and zero otherwise. A
+group (irz_spmv_gather_group) ors the returns of its sets, and the gather ors those of the groups.
+No cell of the directory is wider than one set, and no module holds more than one group of sets,
+which keeps the technology mapping of each module short.
 
 Line data is kept in 16 single-port banks of 128 bits. A line lies in the four banks of one bank
 group chosen by the two low set bits, so banks are interleaved on x-block address bits [7:4]. A fill

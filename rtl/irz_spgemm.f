@@ -18,6 +18,8 @@ rtl/spmv/irz_spmv_unit_idx_req.sv
 rtl/spmv/irz_spmv_unit_issue.sv
 rtl/spmv/irz_spmv_unit_sum.sv
 rtl/spmv/irz_spmv_unit.sv
+rtl/spmv/irz_spmv_gather_set.sv
+rtl/spmv/irz_spmv_gather_group.sv
 rtl/spmv/irz_spmv_gather.sv
 -f rtl/spmv/irz_scale.f
 rtl/spmv/irz_spmv_path.sv

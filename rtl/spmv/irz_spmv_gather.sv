@@ -47,8 +47,10 @@ module irz_spmv_gather #(
   localparam int unsigned BankDepth = Lines / 4;
   localparam int unsigned RowW = $clog2(BankDepth);
   localparam int unsigned PortW = $clog2(NumPorts);
-  localparam int unsigned NumCtxAll = Cfg.NumUnits * Cfg.SpmvCtxPerUnit;
-  localparam int unsigned PinW = $clog2(NumCtxAll * (2 * Cfg.Lookahead + 1) + 1);
+  localparam int unsigned GroupSets = (Sets >= 32) ? 16 : Sets / 2;
+  localparam int unsigned NumGroups = Sets / GroupSets;
+  localparam int unsigned GroupW = $clog2(NumGroups);
+  localparam int unsigned GroupLines = GroupSets * Ways;
   localparam int unsigned FillDepth = 4;
   localparam int unsigned FillTags = 16;
 
@@ -71,17 +73,19 @@ module irz_spmv_gather #(
   logic        [              Lines-1:0]               valid;
   logic        [              Lines-1:0]               filled;
   logic        [              Lines-1:0]               unpinned;
-  logic        [               TagW-1:0]               tag            [   Lines];
-  set_t                                                set_state      [    Sets];
+  logic        [               Ways-1:0][    TagW-1:0] group_tags     [NumGroups] [NumPorts];
+  logic        [               Ways-1:0]               group_valid    [NumGroups] [NumPorts];
+  logic        [               Ways-1:0]               group_unpinned [NumGroups] [NumPorts];
+  logic        [               Ways-1:0][    Ways-1:0] group_older    [NumGroups] [NumPorts];
   logic        [              PortW-1:0]               rot_q;
 
   // lookup of each port
-  logic        [               SetW-1:0]               look_set       [NumPorts];
-  logic        [               TagW-1:0]               look_tag       [NumPorts];
+  logic        [               SetW-1:0]               look_set       [ NumPorts];
+  logic        [               TagW-1:0]               look_tag       [ NumPorts];
   logic        [           NumPorts-1:0]               look_hit;
-  logic        [               WayW-1:0]               hit_way        [NumPorts];
+  logic        [               WayW-1:0]               hit_way        [ NumPorts];
   logic        [           NumPorts-1:0]               victim_found;
-  logic        [               WayW-1:0]               victim         [NumPorts];
+  logic        [               WayW-1:0]               victim         [ NumPorts];
   logic        [           NumPorts-1:0][NumPorts-1:0] ahead;
   logic        [           NumPorts-1:0]               blocked;
   logic        [           NumPorts-1:0]               alloc_want;
@@ -89,7 +93,7 @@ module irz_spmv_gather #(
   // grants of the previous cycle, written to the directory in this one
   logic        [           NumPorts-1:0]               grant_q;
   logic        [           NumPorts-1:0]               alloc_q;
-  logic        [              SlotW-1:0]               slot_q         [NumPorts];
+  logic        [              SlotW-1:0]               slot_q         [ NumPorts];
   logic        [              SlotW-1:0]               alloc_slot_q;
   logic        [               TagW-1:0]               alloc_tag_q;
   logic        [               SetW-1:0]               alloc_set_q;
@@ -98,7 +102,7 @@ module irz_spmv_gather #(
   // lookup results
   logic        [           NumPorts-1:0]               grant;
   logic        [           NumPorts-1:0]               alloc;
-  logic        [              SlotW-1:0]               slot           [NumPorts];
+  logic        [              SlotW-1:0]               slot           [ NumPorts];
   logic                                                fill_push;
   fill_t                                               fill_push_data;
   logic                                                fill_in_ready;
@@ -109,10 +113,10 @@ module irz_spmv_gather #(
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                                fill_issue;
   logic        [                    1:0]               req_valid_q;
-  irz_rd_req_t                                         req_q          [       2];
+  irz_rd_req_t                                         req_q          [        2];
   logic        [                    1:0]               tag_in_ready;
   logic        [                    1:0]               tag_valid;
-  logic        [              SlotW-1:0]               tag_slot       [       2];
+  logic        [              SlotW-1:0]               tag_slot       [        2];
   logic        [                    1:0]               chan_free;
   logic                                                chan_sel;
   logic                                                next_chan_q;
@@ -121,14 +125,14 @@ module irz_spmv_gather #(
   logic                                                write_chan;
   logic        [           NumBanks-1:0]               bank_req;
   logic        [           NumBanks-1:0]               bank_we;
-  logic        [               RowW-1:0]               bank_row       [NumBanks];
-  logic        [              BankW-1:0]               bank_wdata     [NumBanks];
-  logic        [              BankW-1:0]               bank_rdata     [NumBanks];
+  logic        [               RowW-1:0]               bank_row       [ NumBanks];
+  logic        [              BankW-1:0]               bank_wdata     [ NumBanks];
+  logic        [              BankW-1:0]               bank_rdata     [ NumBanks];
   logic        [           NumPorts-1:0]               rd_grant;
-  logic        [                    3:0]               lo_bank        [NumPorts];
-  logic        [                    3:0]               hi_bank        [NumPorts];
-  logic        [                    3:0]               lo_bank_q      [NumPorts];
-  logic        [                    3:0]               hi_bank_q      [NumPorts];
+  logic        [                    3:0]               lo_bank        [ NumPorts];
+  logic        [                    3:0]               hi_bank        [ NumPorts];
+  logic        [                    3:0]               lo_bank_q      [ NumPorts];
+  logic        [                    3:0]               hi_bank_q      [ NumPorts];
 
   // tag compare and victim of each port, independent of the priority
   for (genvar p = 0; p < NumPorts; p++) begin : gen_look
@@ -144,13 +148,14 @@ module irz_spmv_gather #(
     assign look_tag[p] = look_line_i[p][31:SetW];
     assign look_hit[p] = |hit;
 
-    // set read as an and-or of the decoded set, which keeps every cell one set wide
+    // each group returns its selected set or zero
     always_comb begin
       set_row = '0;
-      for (int s = 0; s < Sets; s++) begin
-        if (look_set[p] == SetW'(s)) begin
-          set_row = set_row | set_state[s];
-        end
+      for (int g = 0; g < NumGroups; g++) begin
+        set_row.tags = set_row.tags | group_tags[g][p];
+        set_row.valid = set_row.valid | group_valid[g][p];
+        set_row.unpinned = set_row.unpinned | group_unpinned[g][p];
+        set_row.older = set_row.older | group_older[g][p];
       end
     end
 
@@ -299,112 +304,36 @@ module irz_spmv_gather #(
   assign alloc_set_q = alloc_slot_q[SlotW-1:WayW];
   assign alloc_way_q = alloc_slot_q[WayW-1:0];
 
-  // Each line updates its own state from decoded grants, so no write cell spans the whole
-  // directory.
-  for (genvar l = 0; l < Lines; l++) begin : gen_line
-    logic [TagW-1:0] tag_q;
-    logic            valid_q;
-    logic            filled_q;
-    logic [PinW-1:0] pins_q;
-    logic [     2:0] up;
-    logic [     2:0] down;
-    logic            alloc_here;
-    logic            fill_here;
-
-    always_comb begin
-      up = '0;
-      down = '0;
-      alloc_here = 1'b0;
-      for (int p = 0; p < NumPorts; p++) begin
-        if (grant_q[p] && (slot_q[p] == SlotW'(l))) begin
-          up = up + 1'b1;
-        end
-        if (rd_grant[p] && (rd_slot_i[p] == SlotW'(l))) begin
-          down = down + 1'b1;
-        end
-      end
-      alloc_here = (alloc_q != '0) && (alloc_slot_q == SlotW'(l));
-      fill_here  = fill_valid_o && (fill_slot_o == SlotW'(l));
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        valid_q  <= 1'b0;
-        filled_q <= 1'b0;
-        pins_q   <= '0;
-      end else if (clear_i) begin
-        valid_q  <= 1'b0;
-        filled_q <= 1'b0;
-        pins_q   <= '0;
-      end else begin
-        if (alloc_here) begin
-          valid_q  <= 1'b1;
-          filled_q <= fill_here;
-        end else if (fill_here) begin
-          filled_q <= 1'b1;
-        end
-        pins_q <= pins_q + PinW'(up) - PinW'(down);
-      end
-    end
-
-    // a tag is only compared while its line is valid, so it needs no reset
-    always_ff @(posedge clk_i) begin
-      if (alloc_here) begin
-        tag_q <= alloc_tag_q;
-      end
-    end
-
-    // the line as the lookups of this cycle see it, with the grants of the previous one
-    assign valid[l]    = valid_q || alloc_here;
-    assign filled[l]   = filled_q && !alloc_here;
-    assign unpinned[l] = (pins_q == '0) && (up == '0);
-    assign tag[l]      = tag_q;
-  end
-
-  // recency of each set, touched by at most one port per cycle
-  for (genvar s = 0; s < Sets; s++) begin : gen_set
-    logic [Ways-1:0][Ways-1:0] older_q;
-    logic [Ways-1:0]           touched;
-
-    always_comb begin
-      touched = '0;
-      for (int p = 0; p < NumPorts; p++) begin
-        if (grant_q[p] && (slot_q[p][SlotW-1:WayW] == SetW'(s))) begin
-          touched[slot_q[p][WayW-1:0]] = 1'b1;
-        end
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        for (int w = 0; w < Ways; w++) begin
-          for (int v = 0; v < Ways; v++) begin
-            older_q[w][v] <= (w < v);
-          end
-        end
-      end else begin
-        for (int w = 0; w < Ways; w++) begin
-          for (int v = 0; v < Ways; v++) begin
-            if (v == w) begin
-              older_q[w][v] <= 1'b0;
-            end else if (touched[w]) begin
-              older_q[w][v] <= 1'b0;
-            end else if (touched[v]) begin
-              older_q[w][v] <= 1'b1;
-            end
-          end
-        end
-      end
-    end
-
-    always_comb begin
-      for (int w = 0; w < Ways; w++) begin
-        set_state[s].tags[w] = tag[s*Ways+w];
-      end
-      set_state[s].valid = valid[s*Ways+:Ways];
-      set_state[s].unpinned = unpinned[s*Ways+:Ways];
-      set_state[s].older = older_q;
-    end
+  // Sets are built in groups of their own, so each group and set is mapped as a module of its
+  // own and the lookup or-tree is split between the groups and this level.
+  for (genvar g = 0; g < NumGroups; g++) begin : gen_group
+    irz_spmv_gather_group #(
+        .Cfg      (Cfg),
+        .Ways     (Ways),
+        .GroupSets(GroupSets)
+    ) u_group (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .clear_i        (clear_i),
+        .group_i        (GroupW'(g)),
+        .grant_i        (grant_q),
+        .grant_slot_i   (slot_q),
+        .alloc_i        (alloc_q != '0),
+        .alloc_slot_i   (alloc_slot_q),
+        .alloc_tag_i    (alloc_tag_q),
+        .rd_grant_i     (rd_grant),
+        .rd_slot_i      (rd_slot_i),
+        .fill_i         (fill_valid_o),
+        .fill_slot_i    (fill_slot_o),
+        .look_set_i     (look_set),
+        .look_tags_o    (group_tags[g]),
+        .look_valid_o   (group_valid[g]),
+        .look_unpinned_o(group_unpinned[g]),
+        .look_older_o   (group_older[g]),
+        .valid_o        (valid[g*GroupLines+:GroupLines]),
+        .filled_o       (filled[g*GroupLines+:GroupLines]),
+        .unpinned_o     (unpinned[g*GroupLines+:GroupLines])
+    );
   end
 
   assign filled_o = filled;

@@ -39,17 +39,26 @@ module irz_spmv_stage #(
 
   localparam int unsigned StageWords = Cfg.StageBlocksPerCtx;
   localparam int unsigned TagDepth = NumCtx * StageWords;
+  localparam int unsigned HeldW = StageW + 1;
+  localparam int unsigned AddrW = CtxW + StageW;
+  localparam int unsigned BankDepth = (TagDepth > 128) ? 128 : TagDepth;
+  localparam int unsigned NumBanks = TagDepth / BankDepth;
+  localparam int unsigned BankAddrW = $clog2(BankDepth);
+  localparam int unsigned BankSelW = (NumBanks > 1) ? $clog2(NumBanks) : 1;
 
-  axi_addr_t                            addr_q       [NumCtx];
-  logic        [          RelBeatW-1:0] total_q      [NumCtx];
-  logic        [          RelBeatW-1:0] fetched_q    [NumCtx];
-  logic        [          RelBeatW-1:0] arrived_q    [NumCtx];
-  logic        [          RelBeatW-1:0] freed_q      [NumCtx];
+  axi_addr_t                            addr_q       [  NumCtx];
+  logic        [          RelBeatW-1:0] left_q       [  NumCtx];
+  logic        [          RelBeatW-1:0] fetched_q    [  NumCtx];
+  logic        [          RelBeatW-1:0] arrived_q    [  NumCtx];
+  logic        [          RelBeatW-1:0] freed_q      [  NumCtx];
 
   logic        [            NumCtx-1:0] want;
   logic        [            NumCtx-1:0] urgent;
   logic        [            NumCtx-1:0] arb_req;
-  logic        [                   2:0] burst        [NumCtx];
+  logic        [                   2:0] burst        [  NumCtx];
+  axi_addr_t                            next_addr;
+  logic        [          RelBeatW-1:0] next_left;
+  logic        [          RelBeatW-1:0] next_fetched;
   logic        [            NumCtx-1:0] grant;
   logic        [              CtxW-1:0] grant_ctx;
   logic                                 req_valid_q;
@@ -63,20 +72,25 @@ module irz_spmv_stage #(
   logic        [$clog2(TagDepth+1)-1:0] tag_count;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                 rsp_fire;
+  logic        [             AddrW-1:0] waddr;
+  logic        [          BankSelW-1:0] write_bank;
+  logic        [          BankSelW-1:0] read_bank;
+  axi_data_t                            bank_rdata   [NumBanks];
 
-  // a context asks for the rest of its granule once the staging words are free
+  // A context asks for the rest of its granule once the staging words are free. The words held
+  // never exceed StageWords, so they are counted in the low bits of the beat counts only.
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      logic [RelBeatW-1:0] left;
       logic [2:0] to_granule;
-      logic [RelBeatW-1:0] held;
-      left = total_q[c] - fetched_q[c];
+      logic [HeldW-1:0] held;
+      logic short_row;
       to_granule = 3'd4 - {1'b0, addr_q[c][7:6]};
-      burst[c] = (left < RelBeatW'(to_granule)) ? 3'(left) : to_granule;
-      held = fetched_q[c] - freed_q[c];
-      want[c] = active_i[c] && (left != '0) &&
-          ((held + RelBeatW'(burst[c])) <= RelBeatW'(StageWords));
-      urgent[c] = want[c] && (held < RelBeatW'(StageWords / 2));
+      short_row = (left_q[c][RelBeatW-1:3] == '0) && (left_q[c][2:0] < to_granule);
+      burst[c] = short_row ? left_q[c][2:0] : to_granule;
+      held = fetched_q[c][HeldW-1:0] - freed_q[c][HeldW-1:0];
+      want[c] = active_i[c] && (left_q[c] != '0) &&
+          ((HeldW + 1)'(held) + (HeldW + 1)'(burst[c]) <= (HeldW + 1)'(StageWords));
+      urgent[c] = want[c] && (held < HeldW'(StageWords / 2));
     end
   end
 
@@ -112,6 +126,11 @@ module irz_spmv_stage #(
     end
   end
 
+  // counts of the picked context, computed once and loaded into it
+  assign next_addr = addr_q[grant_ctx] + {55'd0, burst[grant_ctx], 6'd0};
+  assign next_left = left_q[grant_ctx] - RelBeatW'(burst[grant_ctx]);
+  assign next_fetched = fetched_q[grant_ctx] + RelBeatW'(burst[grant_ctx]);
+
   assign rd_req_valid_o = req_valid_q;
   assign rd_req_o = req_q;
 
@@ -136,32 +155,68 @@ module irz_spmv_stage #(
   assign rd_rsp_ready_o = 1'b1;
   assign rsp_fire = rd_rsp_valid_i && !clear_i;
 
-  irz_ram_1r1w #(
-      .Width(AxiDataW),
-      .Depth(TagDepth)
-  ) u_ram (
-      .clk_i  (clk_i),
-      .we_i   (rsp_fire),
-      .waddr_i({tag_ctx, StageW'(arrived_q[tag_ctx])}),
-      .wdata_i(rd_rsp_i.data),
-      .re_i   (read_i),
-      .raddr_i(read_addr_i),
-      .rdata_o(read_data_o)
-  );
+  // Staging RAM in banks of 128 words, each with its own instance. The address of each bank is
+  // gated with that bank's enable, so no net drives the address pins of every macro of the unit,
+  // because such a net is not buffered before placement.
+  assign waddr = {tag_ctx, StageW'(arrived_q[tag_ctx])};
+
+  if (NumBanks > 1) begin : gen_bank_sel
+    logic [BankSelW-1:0] read_bank_q;
+
+    assign write_bank = waddr[AddrW-1:BankAddrW];
+    assign read_bank  = read_addr_i[AddrW-1:BankAddrW];
+
+    always_ff @(posedge clk_i) begin
+      if (read_i) begin
+        read_bank_q <= read_bank;
+      end
+    end
+
+    assign read_data_o = bank_rdata[read_bank_q];
+  end else begin : gen_one_bank
+    assign write_bank  = '0;
+    assign read_bank   = '0;
+    assign read_data_o = bank_rdata[0];
+  end
+
+  for (genvar b = 0; b < NumBanks; b++) begin : gen_bank
+    logic                 bank_we;
+    logic                 bank_re;
+    logic [BankAddrW-1:0] bank_waddr;
+    logic [BankAddrW-1:0] bank_raddr;
+
+    assign bank_we = rsp_fire && (write_bank == BankSelW'(b));
+    assign bank_re = read_i && (read_bank == BankSelW'(b));
+    assign bank_waddr = waddr[BankAddrW-1:0] & {BankAddrW{bank_we}};
+    assign bank_raddr = read_addr_i[BankAddrW-1:0] & {BankAddrW{bank_re}};
+
+    irz_ram_1r1w #(
+        .Width(AxiDataW),
+        .Depth(BankDepth)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .we_i   (bank_we),
+        .waddr_i(bank_waddr),
+        .wdata_i(rd_rsp_i.data),
+        .re_i   (bank_re),
+        .raddr_i(bank_raddr),
+        .rdata_o(bank_rdata[b])
+    );
+  end
 
   // per-context counters
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int c = 0; c < NumCtx; c++) begin
         addr_q[c] <= '0;
-        total_q[c] <= '0;
+        left_q[c] <= '0;
         fetched_q[c] <= '0;
         arrived_q[c] <= '0;
         freed_q[c] <= '0;
       end
     end else if (clear_i) begin
       for (int c = 0; c < NumCtx; c++) begin
-        total_q[c]   <= '0;
+        left_q[c]    <= '0;
         fetched_q[c] <= '0;
         arrived_q[c] <= '0;
         freed_q[c]   <= '0;
@@ -170,14 +225,15 @@ module irz_spmv_stage #(
       for (int c = 0; c < NumCtx; c++) begin
         if (open_valid_i && (open_ctx_i == CtxW'(c))) begin
           addr_q[c] <= open_addr_i;
-          total_q[c] <= open_beats_i;
+          left_q[c] <= open_beats_i;
           fetched_q[c] <= '0;
           arrived_q[c] <= '0;
           freed_q[c] <= '0;
         end else begin
           if (pick && grant[c]) begin
-            addr_q[c] <= addr_q[c] + {55'd0, burst[c], 6'd0};
-            fetched_q[c] <= fetched_q[c] + RelBeatW'(burst[c]);
+            addr_q[c] <= next_addr;
+            left_q[c] <= next_left;
+            fetched_q[c] <= next_fetched;
           end
           if (rsp_fire && (tag_ctx == CtxW'(c))) begin
             arrived_q[c] <= arrived_q[c] + 1'b1;

@@ -66,7 +66,6 @@ module irz_spmv_unit #(
   // context table
   logic                         ctx_busy;
   logic       [     NumCtx-1:0] active;
-  logic       [    BlkIdxW-1:0] count              [NumCtx];
   logic                         open_valid;
   axi_addr_t                    open_addr;
   logic       [   RelBeatW-1:0] open_beats;
@@ -136,7 +135,6 @@ module irz_spmv_unit #(
       .busy_o         (ctx_busy),
       .ctx_free_o     (ctx_free_o),
       .active_o       (active),
-      .count_o        (count),
       .assign_valid_i (assign_valid_i),
       .assign_ctx_i   (assign_ctx_i),
       .assign_row_i   (assign_row_i),
@@ -176,8 +174,8 @@ module irz_spmv_unit #(
       .open_valid_i        (open_valid),
       .open_ctx_i          (assign_ctx_i),
       .open_first_i        (assign_row_i.first),
+      .open_count_i        (assign_row_i.count),
       .active_i            (active),
-      .count_i             (count),
       .look_free_i         (look_free),
       .beat_room_i         (beat_room),
       .reserve_valid_o     (reserve_valid),

@@ -15,7 +15,6 @@ module irz_spmv_unit_ctx #(
     output logic                                          busy_o,
     output logic                   [          NumCtx-1:0] ctx_free_o,
     output logic                   [          NumCtx-1:0] active_o,
-    output logic                   [irz_pkg::BlkIdxW-1:0] count_o        [NumCtx],
     // row assignment
     input  logic                                          assign_valid_i,
     input  logic                   [            CtxW-1:0] assign_ctx_i,
@@ -65,6 +64,7 @@ module irz_spmv_unit_ctx #(
   logic       [ BlkIdxW-1:0] count_q     [NumCtx];
   logic       [ BlkIdxW-1:0] blk_q       [NumCtx];
   logic       [    RelW-1:0] blk_off_q   [NumCtx];
+  logic       [RelBeatW-1:0] need_q      [NumCtx];
   logic       [RelBeatW-1:0] total_q     [NumCtx];
 
   logic       [  NumCtx-1:0] ready;
@@ -73,7 +73,10 @@ module irz_spmv_unit_ctx #(
   logic                      issue_pick;
   /* verilator lint_off UNUSEDSIGNAL */
   logic       [    RelW-1:0] next_off;
+  logic       [    RelW-1:0] next_end;
+  logic       [    RelW-1:0] open_end;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic       [ BlkIdxW-1:0] next_blk;
   logic                      pick_last;
 
   // command constants
@@ -89,17 +92,13 @@ module irz_spmv_unit_ctx #(
   assign open_beats_o = RelBeatW'(({34'd0, open_phase[5:0]} + (RelW'(assign_row_i.count) << blk_shift) -
                                    RelW'(1)) >> 6) + 1'b1;
 
-  // ready contexts, from registered state only. a returning sum clears its context's in-flight
+  // Ready contexts, from registered state only. A returning sum clears its context's in-flight
   // flag for the next cycle and never reaches the pick in the same cycle, which keeps the sum
-  // path of the block unit off the pick.
+  // path of the block unit off the pick. need_q holds the last staging beat of the next block.
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      /* verilator lint_off UNUSEDSIGNAL */
-      logic [RelW-1:0] end_byte;
-      /* verilator lint_on UNUSEDSIGNAL */
-      end_byte = blk_off_q[c] + (RelW'(1) << blk_shift) - RelW'(1);
       ready[c] = valid_q[c] && !finish_q[c] && !inflight_q[c] && head_ready_i[c] &&
-          (arrived_i[c] > end_byte[RelW-1:6]);
+          (arrived_i[c] > need_q[c]);
     end
   end
 
@@ -117,9 +116,12 @@ module irz_spmv_unit_ctx #(
   assign pick_valid_o = (|ready) && !clear_i;
   assign issue_pick = pick_valid_o && pick_ready_i;
 
-  // picked block
+  // picked block, and its context's state after the pick
   assign next_off = blk_off_q[issue_ctx] + (RelW'(1) << blk_shift);
-  assign pick_last = (blk_q[issue_ctx] == count_q[issue_ctx] - 1'b1);
+  assign next_end = next_off + (RelW'(1) << blk_shift) - RelW'(1);
+  assign next_blk = blk_q[issue_ctx] + 1'b1;
+  assign pick_last = (next_blk == count_q[issue_ctx]);
+  assign open_end = {34'd0, open_phase[5:0]} + (RelW'(1) << blk_shift) - RelW'(1);
 
   assign pick_ctx_o = issue_ctx;
   assign pick_word_o = StageW'(blk_off_q[issue_ctx] >> 6);
@@ -146,6 +148,7 @@ module irz_spmv_unit_ctx #(
         count_q[c] <= '0;
         blk_q[c] <= '0;
         blk_off_q[c] <= '0;
+        need_q[c] <= '0;
         total_q[c] <= '0;
       end
     end else if (clear_i) begin
@@ -164,13 +167,15 @@ module irz_spmv_unit_ctx #(
           count_q[c] <= assign_row_i.count;
           blk_q[c] <= '0;
           blk_off_q[c] <= {34'd0, open_phase[5:0]};
+          need_q[c] <= open_end[RelW-1:6];
           total_q[c] <= open_beats_o;
         end else begin
           if (issue_pick && issue_grant[c]) begin
             inflight_q[c] <= 1'b1;
-            last_q[c] <= (blk_q[c] == count_q[c] - 1'b1);
-            blk_q[c] <= blk_q[c] + 1'b1;
-            blk_off_q[c] <= blk_off_q[c] + (RelW'(1) << blk_shift);
+            last_q[c] <= pick_last;
+            blk_q[c] <= next_blk;
+            blk_off_q[c] <= next_off;
+            need_q[c] <= next_end[RelW-1:6];
           end else if (res_valid_i && (res_ctx_i == CtxW'(c))) begin
             inflight_q[c] <= 1'b0;
             if (last_q[c]) begin
@@ -189,7 +194,6 @@ module irz_spmv_unit_ctx #(
 
   assign ctx_free_o = ~valid_q;
   assign active_o = valid_q & ~finish_q;
-  assign count_o = count_q;
   assign busy_o = |valid_q;
 
 `ifndef SYNTHESIS

@@ -15,8 +15,8 @@ module irz_spmv_unit_idx_req #(
     input  logic                                                open_valid_i,
     input  logic                       [              CtxW-1:0] open_ctx_i,
     input  logic                       [  irz_pkg::BlkIdxW-1:0] open_first_i,
+    input  logic                       [  irz_pkg::BlkIdxW-1:0] open_count_i,
     input  logic                       [            NumCtx-1:0] active_i,
-    input  logic                       [  irz_pkg::BlkIdxW-1:0] count_i             [NumCtx],
     // lookahead and beat queue room
     input  logic                       [               LookW:0] look_free_i         [NumCtx],
     input  logic                                                beat_room_i,
@@ -33,8 +33,11 @@ module irz_spmv_unit_idx_req #(
 
   import irz_pkg::*;
 
-  logic              [  BlkIdxW-1:0] idx_next_q        [NumCtx];
+  logic              [  BlkIdxW-1:0] idx_left_q        [NumCtx];
+  logic              [   NumCtx-1:0] idx_started_q;
   axi_addr_t                         idx_addr_q        [NumCtx];
+  logic              [  BlkIdxW-1:0] next_left;
+  axi_addr_t                         next_addr;
   logic              [   NumCtx-1:0] idx_want;
   logic              [IdxCountW-1:0] idx_take          [NumCtx];
   logic              [   NumCtx-1:0] idx_urgent;
@@ -51,17 +54,18 @@ module irz_spmv_unit_idx_req #(
   // requests end at the granule, the row end or the free lookahead
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      logic [  BlkIdxW-1:0] left;
       logic [IdxCountW-1:0] to_granule;
       logic [IdxCountW-1:0] take;
-      left = count_i[c] - idx_next_q[c];
+      logic                 short_row;
       to_granule = IdxCountW'(64) - IdxCountW'(idx_addr_q[c][7:2]);
-      take = (left < BlkIdxW'(to_granule)) ? IdxCountW'(left) : to_granule;
+      short_row = (idx_left_q[c][BlkIdxW-1:IdxCountW] == '0) &&
+          (idx_left_q[c][IdxCountW-1:0] < to_granule);
+      take = short_row ? idx_left_q[c][IdxCountW-1:0] : to_granule;
       if (take > IdxCountW'(Cfg.Lookahead)) begin
         take = IdxCountW'(Cfg.Lookahead);
       end
       idx_take[c] = take;
-      idx_want[c] = active_i[c] && (left != '0) && ((LookW + 1)'(take) <= look_free_i[c]);
+      idx_want[c] = active_i[c] && (idx_left_q[c] != '0) && ((LookW + 1)'(take) <= look_free_i[c]);
       idx_urgent[c] = idx_want[c] &&
           (look_free_i[c] > (LookW + 1)'(2 * Cfg.Lookahead - Cfg.Lookahead / 2));
     end
@@ -85,21 +89,27 @@ module irz_spmv_unit_idx_req #(
   assign idx_first_pos = idx_addr_q[idx_grant_ctx][5:2];
   assign idx_len = 2'((IdxCountW'(idx_first_pos) + idx_take[idx_grant_ctx] - 1'b1) >> 4);
 
-  // index position of every context
+  // index position of every context, advanced once for the picked one
+  assign next_left = idx_left_q[idx_grant_ctx] - BlkIdxW'(idx_take[idx_grant_ctx]);
+  assign next_addr = idx_addr_q[idx_grant_ctx] + {55'd0, idx_take[idx_grant_ctx], 2'd0};
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      idx_started_q <= '0;
       for (int c = 0; c < NumCtx; c++) begin
-        idx_next_q[c] <= '0;
+        idx_left_q[c] <= '0;
         idx_addr_q[c] <= '0;
       end
     end else begin
       for (int c = 0; c < NumCtx; c++) begin
         if (open_valid_i && (open_ctx_i == CtxW'(c))) begin
-          idx_next_q[c] <= '0;
+          idx_started_q[c] <= 1'b0;
+          idx_left_q[c] <= open_count_i;
           idx_addr_q[c] <= cmd_i.desc.a_colidx + {29'd0, open_first_i, 2'd0};
         end else if (idx_pick && idx_grant[c]) begin
-          idx_next_q[c] <= idx_next_q[c] + BlkIdxW'(idx_take[c]);
-          idx_addr_q[c] <= idx_addr_q[c] + {55'd0, idx_take[c], 2'd0};
+          idx_started_q[c] <= 1'b1;
+          idx_left_q[c] <= next_left;
+          idx_addr_q[c] <= next_addr;
         end
       end
     end
@@ -128,7 +138,7 @@ module irz_spmv_unit_idx_req #(
           len: idx_len,
           first_pos: idx_first_pos,
           count: idx_take[idx_grant_ctx],
-          row_start: (idx_next_q[idx_grant_ctx] == '0)
+          row_start: !idx_started_q[idx_grant_ctx]
       };
     end else if (idx_req_ready_i) begin
       idx_req_valid_q <= 1'b0;
