@@ -71,10 +71,13 @@ Weaknesses
      - The valid and filled bits, pin counts and recency matrices are about 15,800 flops at the
        default size. Tags and keys are in RAM macros.
    * - SpMV path synthesis
-     - The SpMV path, the gather cache, the shared scaling stage and one SpMV unit have no slack, cell
-       count or area. A gather run passed every ``check`` and was stopped after 86 minutes of CPU time
-       in ABC on the flat directory module, on a loaded machine. The staging RAM is now 4 x 64 KB
-       (32 contexts of 32 words per unit) and is not synthesized.
+     - ``irz_spmv_path`` has no figure, after two attempts. In the second, ``make synth
+       TOP=irz_spmv_unit`` met 2.78 ns at WC with +221.5 ps (181,358 cells, 55,320 um2), ``make synth
+       TOP=irz_spmv_gather`` finished in 37.5 minutes and missed by 4,071.8 ps (821,975 cells,
+       113,282 um2), and the run of ``irz_scale`` was stopped after 19 minutes with 10 of its 40 FMA
+       cores mapped. The first attempt stopped the gather in ABC on its flat directory module, which
+       is now split into set and group modules. The SPMV throughput target is met (83.0%, stall
+       counts in doc/spmv.rst).
    * - Output assembler and dispatcher flop arrays
      - Each holds one four-entry flop array just over the flow's 4,096-bit memory limit (the value
        queue, 4 x 1,089, and the held jobs, 4 x 1,068), so their synthesis runs raise the limit to
@@ -150,9 +153,12 @@ Weaknesses
        client has read the burst, and that an ID is not issued again before its owner's count has
        been lowered, have no directed unit test. Only the random test with slow clients exercises them.
    * - SpMV path timing
-     - Not timed. The gather directory writes its grants in the cycle after the lookup and the
-       context pick uses registered state only, but no synthesis of the path has reached timing. The
-       32-way context arbiters and the read engine's slot pool are untimed too.
+     - The gather misses 2.78 ns because its directory writes (registered grants, slots and
+       allocation) and its read and fill events each drive all 128 set modules from one flop, up to
+       616 pins and 3,966 ps on one inverter, and the synthesis-only timing does not buffer such nets.
+       The fix is a registered copy of these signals in each group, with the in-flight stage laid
+       over the set read as the registered grants already are. It is not built. The 32-way context
+       arbiters of the SpMV unit are timed inside ``irz_spmv_unit``.
    * - SpMV path unit testbench
      - It uses a behavioral block array with integer-valued data, so rounding is checked only at the
        top level against the reference model.

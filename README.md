@@ -144,6 +144,8 @@ and area:
 | irz_out_asm | 44,419 | 6,705 | +1,383.7 | `make synth TOP=irz_out_asm` |
 | irz_convert (both directions) | 417,737 | 77,433 | +1,051.5 | `make synth TOP=irz_convert` |
 | irz_spmm_out with its own scaling lanes, before the SPMM and SpMV scaling stages were merged into irz_scale | 1,079,981 | 133,700 | +433.5 | `make synth TOP=irz_spmm_out` (not rerun) |
+| irz_spmv_unit (one of four SpMV units, 32 contexts) | 181,358 | 55,320 | +221.5 | `make synth TOP=irz_spmv_unit` |
+| irz_spmv_gather (x gather cache) | 821,975 | 113,282 | -4,071.8 (missed, doc/known_issues.rst) | `make synth TOP=irz_spmv_gather` |
 | irz_spmm_src | 28,535 | 5,876 | +1,369.9 | `make synth TOP=irz_spmm_src` |
 | irz_spmm_gather | 103,227 | 13,376 | +1,296.4 | `make synth TOP=irz_spmm_gather` |
 | irz_vec_unit | 617,548 | 72,683 | +1,156.2 | `make synth TOP=irz_vec_unit` |
@@ -151,11 +153,10 @@ and area:
 | irz_fma_fp32, irz_fma_fp64, irz_mac_int8 | 10,096, 34,889, 1,205 | 1,185, 4,224, 161 | +1,382.6, +1,230.0, +1,911.0 | `make synth TOP=irz_block_array` |
 | irz_block_array, without its four block units | 427,898 | 49,260 | +565.8 | `make synth TOP=irz_block_array` |
 
-The units above with four block units and the array level sum to about 9,888,900 cells and
-1,492,000 um2. The rows of irz_rd_engine, irz_cmd_proc and irz_meta_fetch were
-measured before the changes of this build to those units (read IDs freed at their last beat,
-operand bounds, a deeper index tag queue) and have not been rerun. The SpMV path, its gather cache,
-the shared scaling stage irz_scale and one SpMV unit have no figure.
+Without the two SpMV rows, the units above with four block units and the array level sum to about
+9,888,900 cells and 1,492,000 um2. The SpMV path as a whole (`irz_spmv_path`, four SpMV units, the
+gather cache, staging and irz_scale) and the shared scaling stage irz_scale alone have no figure, and
+the irz_spmm_out row predates the move of its lanes into irz_scale.
 
 `make pnr` lays the units out at the reduced configuration `IrzTestCfg` from syn/config.mk and
 syn/constraint.sdc, with `Cfg` set by the flow's top-level parameter override, by submodule where a unit is still past 40,000
