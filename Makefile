@@ -218,8 +218,9 @@ pnr-one-%:
 # gate-level checks of irz_spgemm_top at the reduced configuration; the block array stays RTL,
 # because its four block units map to about 5.4 million cells, and the netlist names its black box
 # irz_gate_array, the module that unpacks its flat ports
+# dv/gate/synth.sh synthesizes the top in parts, GATE_SYNTH_JOBS at a time, because one yosys run
+# maps its modules one after another and the parts take more than 6,000 s of cpu time together
 GATE_DIR = $(abspath $(BUILD)/pnr-gate)
-GATE_NETLIST = $(GATE_DIR)/results/asap7/irz_gate_top/base/1_2_yosys.v
 GATE_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_MACROS = $(wildcard dv/unit/common_macros/fake*.sv)
 GATE_TEST ?= spmv_hand_fp32_4x4
@@ -229,11 +230,11 @@ gate:
 	@[ -n "$(FLOW_HOME)" ] || { echo "FLOW_HOME is not set"; exit 1; }
 	@rm -rf $(GATE_DIR); mkdir -p $(GATE_DIR)
 	@files="$$($(PYTHON) dv/run_tests.py --list-files rtl/common.f rtl/irz_spgemm.f) $(abspath dv/gate/irz_gate_top.sv)"; \
-	$(MAKE) -C $(FLOW_HOME) WORK_HOME=$(GATE_DIR) DESIGN_CONFIG=$(abspath syn/config.mk) IRZ_ROOT=$(CURDIR) \
-	  IRZ_TOP=irz_gate_top IRZ_VERILOG_FILES="$$files" SYNTH_BLACKBOXES=irz_block_array \
-	  SYNTH_CANONICALIZE_TCL=$(abspath dv/gate/irz_gate_synth.tcl) SYNTH_MEMORY_MAX_BITS=8192 $(GATE_NETLIST) \
-	  > $(GATE_DIR)/synth.log 2>&1 || { echo "FAIL  gate synthesis ($(GATE_DIR)/synth.log)"; exit 1; }
-	@sed 's/^\( *\)irz_block_array /\1irz_gate_array /' $(GATE_NETLIST) > $(GATE_DIR)/netlist.v
+	dv/gate/synth.sh $(GATE_DIR) $(GATE_DIR)/synth.v $$files > $(GATE_DIR)/synth.log 2>&1 || \
+	  { echo "FAIL  gate synthesis ($(GATE_DIR)/synth.log)"; exit 1; }
+	@awk '{ sub("cells=", "", $$3); cells += $$3 } END { print "PASS  gate synthesis, " cells " cells" }' $(GATE_DIR)/parts.txt
+	@sed -e '/^ *irz_block_array #(/,/^ *) u_block_array (/c\  irz_gate_array u_block_array (' \
+	  -e 's/^\( *\)irz_block_array /\1irz_gate_array /' $(GATE_DIR)/synth.v > $(GATE_DIR)/netlist.v
 	@$(MAKE) -s -k gate-reset gate-test
 
 # icarus reads the block array as the word-level verilog that yosys writes from its rtl

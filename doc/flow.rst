@@ -689,12 +689,110 @@ instances of their simulation models.
 
 ``dv/gate/irz_gate_top.sv`` sets ``Cfg`` to ``IrzTestCfg``, turns the AXI port arrays into packed
 vectors and also brings out the control outputs as single bits, because Icarus cannot read
-``irz_pkg``. The flow synthesizes it with ``syn/config.mk`` and ``SYNTH_BLACKBOXES =
-irz_block_array``. ``dv/gate/irz_gate_synth.tcl`` gives the black box a nominal cost, which the
-flow's hierarchy selection needs for every instance. In the netlist the black box is renamed to
-``irz_gate_array`` (``dv/gate/irz_gate_array.sv``), which unpacks the flat ports and instantiates
-the RTL of the block array at ``IrzTestCfg``. The RAM macros are simulated with the models of
-``dv/unit/common_macros/``.
+``irz_pkg``. In the netlist the black box is renamed to ``irz_gate_array``
+(``dv/gate/irz_gate_array.sv``), which unpacks the flat ports and instantiates the RTL of the block
+array at ``IrzTestCfg``. The RAM macros are simulated with the models of ``dv/unit/common_macros/``.
+
+Synthesis by parts
+~~~~~~~~~~~~~~~~~~
+
+``dv/gate/synth.sh`` synthesizes the netlist in parts, with ``syn/config.mk`` and the flow's own
+synthesis script. One Yosys run maps its modules one after another on one core, and the slang
+frontend gives every instance a module of its own (1,037 in ``irz_gate_top``). The parts below took
+more than 6,000 s of CPU time together without ``irz_scale``, and the longest of them 25 minutes,
+so a single run of the whole top takes several times as long as the parts run three at a time.
+
+The flow first reads ``irz_gate_top`` once with ``SYNTH_BLACKBOXES = irz_block_array``.
+``dv/gate/irz_gate_synth.tcl`` gives that black box a nominal cost, which the flow's hierarchy
+selection needs for every instance. The script then renames the module of each part in the table
+below and retypes its instance, and writes the design once. Each part is synthesized as a top of its
+own from a copy in which every other part is a black box of nominal cost. ``GATE_SYNTH_JOBS`` parts
+(3) run at once, and each is stopped after ``GATE_SYNTH_SECONDS`` (3,600). A black box instance keeps
+the name of its part, so the netlists are joined by concatenation. A part that fails or runs out of
+time fails the target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Instance under ``irz_spgemm_top``
+     - Cells
+     - CPU time (s)
+   * - ``irz_vec_unit``
+     - ``u_vec_unit``
+     - 587,511
+     - 1,519
+   * - ``irz_scale``
+     - ``u_spmv_path.u_scale``
+     - stopped after 3,600 s of wall time, in the last ABC mappings
+     -
+   * - ``irz_rd_engine``
+     - ``u_rd_engine``
+     - 522,325
+     - 737
+   * - ``irz_accum``
+     - ``u_accum``
+     - 907,995
+     - 638
+   * - ``irz_convert``
+     - ``u_convert``
+     - 415,407
+     - 629
+   * - ``irz_meta_fetch``
+     - ``u_meta_fetch``
+     - 324,322
+     - 469
+   * - ``irz_bcache``
+     - ``u_bcache``
+     - 147,419
+     - 309
+   * - ``irz_spmv_gather``
+     - ``u_spmv_path.u_gather``
+     - 269,239
+     - 292
+   * - ``irz_cmd_proc``
+     - ``u_cmd_proc``
+     - 106,042
+     - 276
+   * - ``irz_spmv_unit_0`` to ``_3``
+     - ``u_spmv_path.gen_unit[0]`` to ``[3]``
+     - 99,541 to 99,895 each
+     - 176 to 206 each
+   * - ``irz_spmm_gather``
+     - ``u_spmm_gather``
+     - 106,285
+     - 141
+   * - ``irz_gemm_feed``
+     - ``u_gemm_feed``
+     - 110,567
+     - 126
+   * - ``irz_wr_engine``
+     - ``u_wr_engine``
+     - 63,445
+     - 101
+   * - ``irz_out_asm``
+     - ``u_out_asm``
+     - 44,874
+     - 65
+   * - ``irz_spmm_src``
+     - ``u_spmm_src``
+     - 22,560
+     - 40
+   * - ``irz_spmv_path``
+     - ``u_spmv_path`` around its parts
+     - 2,766
+     - 13
+   * - ``irz_gate_top``
+     - the top, its reset synchronizer and glue
+     - 5,641
+     - 19
+
+The cells count standard cells and macros, without the block array. The CPU time is that of the
+Yosys run of the part. The runs shared the machine with a layout and other synthesis runs and got
+between a fifth and three quarters of a core, so their wall times were up to five times longer.
+
+Checks
+~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -721,10 +819,17 @@ inputs at zero. Verilator is two-state and cannot read the flow's sequential cel
 user-defined primitives, so the test runs there from random initial state, as ``make test`` does.
 The gate testbench uses the host and memory models of ``dv/tb/`` and checks that the AXI and APB
 control outputs stay low in reset. It leaves out the cover points and the probes of ``dv/tb/``,
-which reach into the RTL hierarchy.
+which reach into the RTL hierarchy. With the RTL of ``irz_gate_top`` in place of the netlist, the
+testbench passes Verilator ``--lint-only``.
 
-Neither check has run yet, because the synthesis of ``irz_gate_top`` has not finished. Until it has,
-the gate-level requirement is unmet.
+The parts were synthesized with the commands of ``dv/gate/synth.sh``, started in several batches
+after earlier attempts had been stopped, and not yet by one ``make gate``. Every part except
+``irz_scale``, whose run was stopped by its time limit, finished, together 4,035,425 cells. Neither
+check has run. The netlist is too large
+for both simulators within 8 GB of memory. Icarus held more than 5 GB while still reading the
+netlist without ``irz_scale`` and was stopped, and Verilator was still converting the netlist of
+``irz_gemm_feed`` alone (110,567 cells) after 10 minutes with 1.1 GB. Until both checks pass, the
+gate-level requirement is unmet.
 
 Continuous integration
 ----------------------

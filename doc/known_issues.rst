@@ -13,12 +13,18 @@ Features not in this build
    * - Item
      - Reason
    * - ``make pnr``, ``make gate``
-     - Not complete. Only the B cache tag array has been taken as far as detailed routing (after
-       global route, setup +535.0 ps and hold +27.6 ps over both corners). The other units, the
-       rest of the B cache and the read engine have not been laid out. The netlist of the top at
-       ``IrzTestCfg`` has not finished synthesis, so neither the reset check nor the gate-level test
-       has run. The block array is RTL, not gates, in both checks, because its four block units map
-       to about 5.4 million cells.
+     - Not complete. Only the B cache directory (``bcache_tags``) is laid out, and it meets every
+       check (``make pnr UNIT=bcache_tags``, README). The other units, the rest of the B cache and
+       the read engine have not been laid out. The netlist of the top at ``IrzTestCfg`` is
+       synthesized in parts by ``dv/gate/synth.sh``. Every part except the scaling stage irz_scale
+       has been synthesized, 4,035,425 cells without the block array, from the RTL before the gather
+       split, and the scaling stage was stopped by its 3,600 s limit on a loaded machine. Neither
+       the reset check nor the gate-level test has run, because Icarus passed 5.2 GB while still
+       parsing the netlist and Verilator did not finish converting even one 110,567-cell part in 10
+       minutes. At ``IrzTestCfg`` many RAMs fall under the macro thresholds and map to flops (about
+       24,000 cells per row pointer buffer of the metadata fetcher), so the reduced top is larger
+       than its configuration suggests. The block array is RTL, not gates, in both checks, because
+       its four block units map to about 5.4 million cells.
 
 Targets
 -------

@@ -159,7 +159,15 @@ gather cache, staging and irz_scale) and the shared scaling stage irz_scale alon
 the irz_spmm_out row predates the move of its lanes into irz_scale.
 
 `make pnr` lays the units out at the reduced configuration `IrzTestCfg` from syn/config.mk and
-syn/constraint.sdc, with `Cfg` set by the flow's top-level parameter override, by submodule where a unit is still past 40,000
-cells. `make gate` synthesizes the top at `IrzTestCfg` with the block array kept as RTL, checks in
-Icarus that every control output is known after reset, and runs one top-level test on the netlist in
-Verilator. Neither is complete in this build (doc/known_issues.rst).
+syn/constraint.sdc, with `Cfg` set by the flow's top-level parameter override, by submodule where a
+unit is still past 40,000 cells. syn/pnr_table.py reads each unit's reports:
+
+| unit | cells | area (um2) | setup WC / BC (ps) | hold WC / BC (ps) | unrouted nets | DRC | measured by |
+|---|---|---|---|---|---|---|---|
+| irz_bcache_tags (B cache directory) | 30,268 | 3,973.2 | +506.4 / +1,141.2 | +82.4 / +36.7 | 0 | 0 | `make pnr UNIT=bcache_tags` (2 h 12 min with 4 cores) |
+
+No other unit has a layout yet. `make gate` synthesizes the top at `IrzTestCfg` in parts, with the
+block array kept as RTL, then checks in Icarus that every control output is known after reset and
+runs one top-level test on the netlist in Verilator. Synthesis of all parts but the scaling stage has
+completed (about 4.0 million cells). Neither simulation has run, because the netlist is too large
+for either simulator here (doc/known_issues.rst).
