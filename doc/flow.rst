@@ -444,23 +444,23 @@ macros included.
      - Worst setup slack (ps)
    * - irz_cmd_proc
      - ``make synth TOP=irz_cmd_proc``
-     - 86,233
-     - 16,135
-     - +1,384.0
+     - 106,055
+     - 18,479
+     - +1,351.9
    * - irz_rd_engine
      - ``make synth TOP=irz_rd_engine``
-     - 705,861
-     - 119,807
-     - +336.2
+     - 747,094
+     - 125,653
+     - +236.3
    * - irz_wr_engine
      - ``make synth TOP=irz_wr_engine``
-     - 54,097
-     - 9,767
-     - +956.3
+     - 52,946
+     - 9,891
+     - +589.4
    * - irz_meta_fetch
      - ``make synth TOP=irz_meta_fetch``
-     - 341,580
-     - 72,929
+     - 339,872
+     - 73,063
      - +475.9
    * - irz_bcache
      - ``make synth TOP=irz_bcache``
@@ -492,6 +492,16 @@ macros included.
      - 1,079,981
      - 133,700
      - +433.5
+   * - irz_spmv_unit
+     - ``make synth TOP=irz_spmv_unit``
+     - 181,358
+     - 55,320
+     - +221.5
+   * - irz_spmv_gather
+     - ``make synth TOP=irz_spmv_gather``
+     - 821,975
+     - 113,282
+     - -4,071.8
    * - irz_spmm_src
      - ``make synth TOP=irz_spmm_src``
      - 28,535
@@ -560,11 +570,12 @@ stage (``members_q``) through the choice of the next slot and the group buffer r
 ``prod_i`` of the unit, whose model requires that input 1,518.8 ps before the clock edge.
 
 The units above, with four block units and the array level, sum to about 9,888,900 cells and
-1,492,000 um2. The SpMV path is not in that sum, because its run was not completed. A run of the
-gather cache alone (``make synth TOP=irz_spmv_gather``), with its directory writes moved to the
-cycle after the grant, passed every ``check`` and was stopped after 86 minutes of CPU time in the
-ABC mapping of the flat directory module, on a machine shared with other runs. The shared scaling
-stage (``irz_scale``) and one SpMV unit have not been synthesized on their own yet.
+1,492,000 um2, without the SpMV rows. The SpMV path as a whole has no figure. Its gather cache
+misses the clock, because its directory writes and its read and fill events each drive all 128 set
+modules from one flop (up to 616 pins on one inverter), which synthesis without placement does not
+buffer. The gather took 37.5 minutes, each of its sets mapped as a module of its own. The run of the
+shared scaling stage (``irz_scale``) was stopped after 19 minutes with 10 of its 40 FMA cores
+mapped.
 
 Layout
 ------
