@@ -569,8 +569,8 @@ cells and 164,500 um2. At the array level the worst path runs from the pending m
 stage (``members_q``) through the choice of the next slot and the group buffer read multiplexer to
 ``prod_i`` of the unit, whose model requires that input 1,518.8 ps before the clock edge.
 
-The units above, with four block units and the array level, sum to about 9,888,900 cells and
-1,492,000 um2, without the SpMV rows. The SpMV path as a whole has no figure. Its gather cache
+The units above, with four block units and the array level, sum to about 9,947,100 cells and
+1,500,400 um2, without the SpMV rows. The SpMV path as a whole has no figure. Its gather cache
 misses the clock, because its directory writes and its read and fill events each drive all 128 set
 modules from one flop (up to 616 pins on one inverter), which synthesis without placement does not
 buffer. The gather took 37.5 minutes, each of its sets mapped as a module of its own. The run of the

@@ -154,7 +154,7 @@ and area:
 | irz_block_array, without its four block units | 427,898 | 49,260 | +565.8 | `make synth TOP=irz_block_array` |
 
 Without the two SpMV rows, the units above with four block units and the array level sum to about
-9,888,900 cells and 1,492,000 um2. The SpMV path as a whole (`irz_spmv_path`, four SpMV units, the
+9,947,100 cells and 1,500,400 um2. The SpMV path as a whole (`irz_spmv_path`, four SpMV units, the
 gather cache, staging and irz_scale) and the shared scaling stage irz_scale alone have no figure, and
 the irz_spmm_out row predates the move of its lanes into irz_scale.
 
