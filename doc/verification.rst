@@ -921,19 +921,14 @@ as one failure. A miss whose name (``coverage_line``, ``coverage_branch``, the c
 test) is listed in ``dv/tests/known_failing.txt`` is printed as KNOWN-FAIL and does not fail the
 target, in the same way as a known failing test.
 
-The regression of ``make test`` (19 unit testbenches, the model self-check and 459 top-level
-cases, 766 passed) reached 99.8% of 6,238 lines and 99.1% of 2,734 branches in ``rtl/``, against the
-requirement of 90% (``make coverage``). 184 of the 194 cover points were hit. That run came before
-the cases of the design review rows R14 to R16, the descriptor check and partial-beat cases and the
-three cover-point cases were added, and before ``cp_status_bounds``, ``cp_wr0_b_reorder`` and
-``cp_wr1_b_reorder`` were removed. The four ``cp_rd<p>_ids_128`` points were removed as well,
-because no command can hold every read ID of a port (doc/known_issues.rst, Read IDs held per port),
-and the four ``cp_rd<p>_id_reuse_close`` points were added, so 191 cover points remain. The regression has not been run with
-coverage since. ``queue_weight_change_pending``, ``queue_reset_data_write_in_flight`` and
-``spmv_write_error_port0_fp32`` were run with coverage on their own and hit
-``cp_weight_change_pending``, ``cp_reset_mid_write`` and ``cp_wr0_slverr``. At 3,000 cycles of read
-latency (``+rd_latency=3000``) ``spmv_beta_fp32_slow_memory`` holds 111 to 115 bursts per port, as
-the read memories report at the end of the run.
+The regression of ``make test`` (19 unit testbenches with 320 tests, the model self-check and case
+generation, 493 top-level cases and 26 at ``IrzTestCfg``, 841 passed) reached 99.7% of 6,368 lines
+and 99.2% of 2,786 branches in ``rtl/``, against the requirement of 90% (``make coverage``), and hit
+all 191 cover points. The four ``cp_rd<p>_ids_128`` points were removed before that run, because no
+command can hold every read ID of a port (doc/known_issues.rst, Read IDs held per port), and the
+four ``cp_rd<p>_id_reuse_close`` points were added. At 3,000 cycles of read latency
+(``+rd_latency=3000``) ``spmv_beta_fp32_slow_memory`` holds 111 to 115 bursts per port, as the read
+memories report at the end of the run.
 
 Instrumentation slows simulation, most in the testbenches with wide generate loops. The SpMV unit
 throughput case ran 147 seconds with coverage and 29 without it, in two runs on the same RTL whose
