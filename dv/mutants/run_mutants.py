@@ -8,7 +8,9 @@ does a survivor without a waiver reason. Copies live in build/mutants/<id>/.
 
 TEST_JOBS rows run at once (default 2). Rows start longest first, so a slow testbench build does
 not finish last: by the durations of the last run kept in build/mutants/durations.json, else by
-the last build time of the testbench that runs the row's test.
+the last build time of the testbench that runs the row's test. A row whose testbench took
+HEAVY_SECONDS (default 300) or more to build is heavy: at most a quarter of the rows that run at
+once are heavy, and each compiles with HEAVY_COMPILE_JOBS (default 3) jobs.
 
 A row whose waiver reads "proved equivalent by eqy: <config>" runs that eqy configuration on the
 mutated copy instead of its test, with gold/ linked to the repository and gate/ to the copy. The
@@ -16,7 +18,6 @@ row passes only when eqy proves the two equivalent within PROOF_SECONDS (default
 """
 
 import argparse
-import concurrent.futures
 import json
 import os
 import shutil
@@ -98,10 +99,53 @@ def build_seconds():
     return seconds
 
 
-def run_row(row):
+def run_row(row, compile_jobs):
     start = time.time()
-    outcome = run_copy(row)
+    outcome = run_copy(row, compile_jobs)
     return outcome + (time.time() - start,)
+
+
+def run_rows(order, jobs, heavy):
+    """Run the rows in order on jobs workers, with at most a quarter of them on heavy rows.
+
+    Eight copies of the largest testbenches compiling at once ran out of memory, and each took
+    more than half an hour on one compile job, so heavy rows are few and compile in parallel.
+    """
+    heavy_limit = max(1, jobs // 4)
+    heavy_jobs = int(os.environ.get("HEAVY_COMPILE_JOBS", "3"))
+    pending = list(order)
+    results = {}
+    state = {"heavy": 0}
+    ready = threading.Condition()
+
+    def worker():
+        while True:
+            with ready:
+                while True:
+                    if not pending:
+                        return
+                    row = next((row for row in pending
+                                if row["id"] not in heavy or state["heavy"] < heavy_limit), None)
+                    if row:
+                        break
+                    ready.wait()
+                pending.remove(row)
+                is_heavy = row["id"] in heavy
+                if is_heavy:
+                    state["heavy"] += 1
+            outcome = run_row(row, heavy_jobs if is_heavy else 1)
+            with ready:
+                results[row["id"]] = outcome
+                if is_heavy:
+                    state["heavy"] -= 1
+                ready.notify_all()
+
+    threads = [threading.Thread(target=worker) for _ in range(jobs)]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
+    return results
 
 
 def proof_config(row):
@@ -136,7 +180,7 @@ def run_proof(copy, config):
     return "error", "eqy did not prove equivalence (%s)" % os.path.join(work, "run", "logfile.txt")
 
 
-def run_copy(row):
+def run_copy(row, compile_jobs):
     copy = os.path.join(ROOT, "build", "mutants", row["id"])
     if os.path.exists(copy):
         shutil.rmtree(copy)
@@ -150,7 +194,7 @@ def run_copy(row):
     results = os.path.join(copy, "build", "results.json")
     # the copies share the compiler cache of the repository; they build without coverage, whose
     # larger compiles do not fit eight copies into the machine's memory
-    env = dict(os.environ, TEST_JOBS="1")
+    env = dict(os.environ, TEST_JOBS=str(compile_jobs))
     env.setdefault("CCACHE_DIR", os.path.join(ROOT, "build", "ccache"))
     with open(os.path.join(copy, "build-run.log"), "w") as log:
         subprocess.run([sys.executable, os.path.join(copy, "dv", "run_tests.py"), "--root", copy,
@@ -182,8 +226,9 @@ def main():
     durations = read_durations()
     builds = build_seconds()
     order = sorted(rows, key=lambda row: -durations.get(row["id"], builds.get(row["test"], 0.0)))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        results = dict(zip([row["id"] for row in order], pool.map(run_row, order)))
+    heavy_seconds = float(os.environ.get("HEAVY_SECONDS", "300"))
+    heavy = {row["id"] for row in rows if builds.get(row["test"], 0.0) >= heavy_seconds}
+    results = run_rows(order, jobs, heavy)
     outcomes = [results[row["id"]] for row in rows]
     durations.update({row["id"]: outcome[2] for row, outcome in zip(rows, outcomes)})
     os.makedirs(os.path.dirname(DURATIONS), exist_ok=True)
