@@ -166,21 +166,27 @@ pinned. One allocation per cycle is accepted, and its fill is issued on RdGather
 alternately.
 
 A lookup reads the 8 tags, valid bits, unpinned bits and the recency matrix of its set as an and-or
-over the decoded set number, and its grant and slot leave in the same cycle. The grants are
-registered, and each line writes its valid bit, pin count and tag, and each set its recency matrix,
-from the registered grants in the next cycle. Reads and fills are written in the cycle they happen.
-This splits the four-port read-modify-write of the sets over two cycles. The directory flops
-therefore lag the grants by one cycle, and the lookups of that cycle see the registered grants laid
-over the set they read. A line allocated in the previous cycle is valid, not filled and compared
-against its new tag, a granted line counts as pinned, and a touched way is the most recent of its
-set. The units see exactly the grants, slots and fill state of a directory written in the grant
-cycle.
+over the decoded set number, and its grant and slot leave in the same cycle. Every directory event
+(a grant, an allocation, a read, a fill or a clear) is registered for one cycle before it is written,
+so each line writes its valid bit, fill state, pin count and tag, and each set its recency matrix,
+from the events of the previous cycle. This splits the four-port read-modify-write of the sets over
+two cycles. The lookups of a cycle therefore see the registered events laid over the set they read.
+A line allocated in the previous cycle is valid, not filled and compared against its new tag, a
+granted line counts as pinned, a touched way is the most recent of its set, a read in the previous
+cycle has released its pin, a fill in the previous cycle has filled its line, and a clear in the
+previous cycle has emptied the cache. A fill that meets an allocation of its line is dropped,
+because it belongs to the line's previous contents. The units see exactly the grants, slots and fill
+state of a directory written in the cycle of each event.
 
-Each set is a module of its own (irz_spmv_gather_set) that takes its set number as an input. The
-set returns its state to a lookup only when the lookup's set number matches, and zero otherwise. A
-group (irz_spmv_gather_group) ors the returns of its sets, and the gather ors those of the groups.
-No cell of the directory is wider than one set, and no module holds more than one group of sets,
-which keeps the technology mapping of each module short.
+Each set is a module of its own (irz_spmv_gather_set), and the sets are built in groups
+(irz_spmv_gather_group). The gather splits every event and lookup by group and hands each group
+only its own. The group registers its events, decodes them into one-hot ways per set, and selects
+the set of each lookup, so no flop or lookup net reaches beyond the sets of one group. The gather
+keeps its own registered grants and allocation for the overlay of the recency and the new tag,
+which it applies to the set after the or-tree. A set returns its state to a lookup only when it is
+selected, and zero otherwise. The group ors the returns of its sets, and the gather ors those of
+the groups. No cell of the directory is wider than one set, and no module holds more than one group
+of sets, which keeps the technology mapping of each module short.
 
 Line data is kept in 16 single-port banks of 128 bits. A line lies in the four banks of one bank
 group chosen by the two low set bits, so banks are interleaved on x-block address bits [7:4]. A fill

@@ -51,6 +51,8 @@ module irz_spmv_gather #(
   localparam int unsigned NumGroups = Sets / GroupSets;
   localparam int unsigned GroupW = $clog2(NumGroups);
   localparam int unsigned GroupLines = GroupSets * Ways;
+  localparam int unsigned MemberW = $clog2(GroupSets);
+  localparam int unsigned GroupLineW = $clog2(GroupLines);
   localparam int unsigned FillDepth = 4;
   localparam int unsigned FillTags = 16;
 
@@ -133,6 +135,16 @@ module irz_spmv_gather #(
   logic        [                    3:0]               hi_bank        [ NumPorts];
   logic        [                    3:0]               lo_bank_q      [ NumPorts];
   logic        [                    3:0]               hi_bank_q      [ NumPorts];
+
+  // directory events and lookups split by group
+  logic        [           NumPorts-1:0]               group_grant    [NumGroups];
+  logic        [          NumGroups-1:0]               group_alloc;
+  logic        [           NumPorts-1:0]               group_rd       [NumGroups];
+  logic        [          NumGroups-1:0]               group_fill;
+  logic        [           NumPorts-1:0]               group_look     [NumGroups];
+  logic        [         GroupLineW-1:0]               grant_line     [ NumPorts];
+  logic        [         GroupLineW-1:0]               rd_line        [ NumPorts];
+  logic        [            MemberW-1:0]               look_member    [ NumPorts];
 
   // tag compare and victim of each port, independent of the priority
   for (genvar p = 0; p < NumPorts; p++) begin : gen_look
@@ -305,7 +317,26 @@ module irz_spmv_gather #(
   assign alloc_way_q = alloc_slot_q[WayW-1:0];
 
   // Sets are built in groups of their own, so each group and set is mapped as a module of its
-  // own and the lookup or-tree is split between the groups and this level.
+  // own and the lookup or-tree is split between the groups and this level. Each group registers
+  // its own copy of the events that fall in it, so no flop drives the sets of more than one group.
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      grant_line[p]  = slot[p][GroupLineW-1:0];
+      rd_line[p]     = rd_slot_i[p][GroupLineW-1:0];
+      look_member[p] = look_set[p][MemberW-1:0];
+    end
+    for (int g = 0; g < NumGroups; g++) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        group_grant[g][p] = grant[p] && !clear_i && (slot[p][SlotW-1:GroupLineW] == GroupW'(g));
+        group_rd[g][p] = rd_grant[p] && (rd_slot_i[p][SlotW-1:GroupLineW] == GroupW'(g));
+        group_look[g][p] = (look_set[p][SetW-1:MemberW] == GroupW'(g));
+      end
+      group_alloc[g] = fill_push && !clear_i &&
+          (fill_push_data.slot[SlotW-1:GroupLineW] == GroupW'(g));
+      group_fill[g] = fill_valid_o && (fill_slot_o[SlotW-1:GroupLineW] == GroupW'(g));
+    end
+  end
+
   for (genvar g = 0; g < NumGroups; g++) begin : gen_group
     irz_spmv_gather_group #(
         .Cfg      (Cfg),
@@ -315,17 +346,17 @@ module irz_spmv_gather #(
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
         .clear_i        (clear_i),
-        .group_i        (GroupW'(g)),
-        .grant_i        (grant_q),
-        .grant_slot_i   (slot_q),
-        .alloc_i        (alloc_q != '0),
-        .alloc_slot_i   (alloc_slot_q),
-        .alloc_tag_i    (alloc_tag_q),
-        .rd_grant_i     (rd_grant),
-        .rd_slot_i      (rd_slot_i),
-        .fill_i         (fill_valid_o),
-        .fill_slot_i    (fill_slot_o),
-        .look_set_i     (look_set),
+        .grant_i        (group_grant[g]),
+        .grant_line_i   (grant_line),
+        .alloc_i        (group_alloc[g]),
+        .alloc_line_i   (fill_push_data.slot[GroupLineW-1:0]),
+        .alloc_tag_i    (fill_push_data.line[31:SetW]),
+        .rd_i           (group_rd[g]),
+        .rd_line_i      (rd_line),
+        .fill_i         (group_fill[g]),
+        .fill_line_i    (fill_slot_o[GroupLineW-1:0]),
+        .look_sel_i     (group_look[g]),
+        .look_member_i  (look_member),
         .look_tags_o    (group_tags[g]),
         .look_valid_o   (group_valid[g]),
         .look_unpinned_o(group_unpinned[g]),
@@ -454,15 +485,21 @@ module irz_spmv_gather #(
     for (int b = 0; b < NumBanks; b++) begin
       bank_row[b] = '0;
     end
-    if (fill_valid_o) begin
-      for (int j = 0; j < 4; j++) begin
-        fill_bank = {group_of(fill_slot_o), 2'(j)};
+
+    // Reads see the fill banks without the clear term, so the arbitration does not wait on the
+    // bank enables, which drive the RAM pins. A clear blocks every read anyway.
+    for (int j = 0; j < 4; j++) begin
+      fill_bank = {group_of(fill_slot_o), 2'(j)};
+      if (rd_rsp_valid_i != '0) begin
         used[fill_bank] = 1'b1;
+      end
+      if (fill_valid_o) begin
         bank_req[fill_bank] = 1'b1;
-        bank_we[fill_bank] = 1'b1;
+        bank_we[fill_bank]  = 1'b1;
         bank_row[fill_bank] = row_of(fill_slot_o);
       end
     end
+
     for (int i = 0; i < NumPorts; i++) begin
       port = rot_q + PortW'(i);
       if (rd_valid_i[port] && !used[lo_bank[port]] && !used[hi_bank[port]] && !clear_i) begin

@@ -9,21 +9,16 @@ module irz_spmv_gather_set #(
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
+    // clear of the previous cycle
     input  logic                          clear_i,
-    input  logic [    SetW-1:0]           set_i,
-    // grants of the previous cycle
-    input  logic [NumPorts-1:0]           grant_i,
-    input  logic [   SlotW-1:0]           grant_slot_i   [NumPorts],
-    input  logic                          alloc_i,
-    input  logic [   SlotW-1:0]           alloc_slot_i,
+    // grants, reads and fills of the previous cycle, one-hot ways
+    input  logic [    Ways-1:0]           grant_way_i    [NumPorts],
+    input  logic [    Ways-1:0]           alloc_way_i,
     input  logic [    TagW-1:0]           alloc_tag_i,
-    // reads and fills of this cycle
-    input  logic [NumPorts-1:0]           rd_grant_i,
-    input  logic [   SlotW-1:0]           rd_slot_i      [NumPorts],
-    input  logic                          fill_i,
-    input  logic [   SlotW-1:0]           fill_slot_i,
+    input  logic [    Ways-1:0]           rd_way_i       [NumPorts],
+    input  logic [    Ways-1:0]           fill_way_i,
     // the set as each lookup sees it, zero unless the lookup is on this set
-    input  logic [    SetW-1:0]           look_set_i     [NumPorts],
+    input  logic [NumPorts-1:0]           look_sel_i,
     output logic [    Ways-1:0][TagW-1:0] look_tags_o    [NumPorts],
     output logic [    Ways-1:0]           look_valid_o   [NumPorts],
     output logic [    Ways-1:0]           look_unpinned_o[NumPorts],
@@ -38,23 +33,9 @@ module irz_spmv_gather_set #(
   localparam int unsigned PinW = $clog2(NumCtxAll * (2 * Cfg.Lookahead + 1) + 1);
   localparam int unsigned CountW = $clog2(NumPorts + 1);
 
-  logic [NumPorts-1:0]           grant_here;
-  logic [NumPorts-1:0]           rd_here;
-  logic                          alloc_set;
-  logic                          fill_set;
-  logic [    Ways-1:0]           touched;
-  logic [    Ways-1:0][TagW-1:0] tags;
-  logic [    Ways-1:0][Ways-1:0] older_q;
-
-  // accesses that fall in this set
-  always_comb begin
-    for (int p = 0; p < NumPorts; p++) begin
-      grant_here[p] = grant_i[p] && (grant_slot_i[p][SlotW-1:WayW] == set_i);
-      rd_here[p] = rd_grant_i[p] && (rd_slot_i[p][SlotW-1:WayW] == set_i);
-    end
-    alloc_set = alloc_i && (alloc_slot_i[SlotW-1:WayW] == set_i);
-    fill_set  = fill_i && (fill_slot_i[SlotW-1:WayW] == set_i);
-  end
+  logic [Ways-1:0]           touched;
+  logic [Ways-1:0][TagW-1:0] tags;
+  logic [Ways-1:0][Ways-1:0] older_q;
 
   // lines of the set
   for (genvar w = 0; w < Ways; w++) begin : gen_way
@@ -64,22 +45,14 @@ module irz_spmv_gather_set #(
     logic [  PinW-1:0] pins_q;
     logic [CountW-1:0] up;
     logic [CountW-1:0] down;
-    logic              alloc_here;
-    logic              fill_here;
 
     always_comb begin
       up   = '0;
       down = '0;
       for (int p = 0; p < NumPorts; p++) begin
-        if (grant_here[p] && (grant_slot_i[p][WayW-1:0] == WayW'(w))) begin
-          up = up + 1'b1;
-        end
-        if (rd_here[p] && (rd_slot_i[p][WayW-1:0] == WayW'(w))) begin
-          down = down + 1'b1;
-        end
+        up   = up + CountW'(grant_way_i[p][w]);
+        down = down + CountW'(rd_way_i[p][w]);
       end
-      alloc_here = alloc_set && (alloc_slot_i[WayW-1:0] == WayW'(w));
-      fill_here  = fill_set && (fill_slot_i[WayW-1:0] == WayW'(w));
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -92,10 +65,10 @@ module irz_spmv_gather_set #(
         filled_q <= 1'b0;
         pins_q   <= '0;
       end else begin
-        if (alloc_here) begin
+        if (alloc_way_i[w]) begin
           valid_q  <= 1'b1;
-          filled_q <= fill_here;
-        end else if (fill_here) begin
+          filled_q <= 1'b0;
+        end else if (fill_way_i[w]) begin
           filled_q <= 1'b1;
         end
         pins_q <= pins_q + PinW'(up) - PinW'(down);
@@ -104,25 +77,33 @@ module irz_spmv_gather_set #(
 
     // a tag is only compared while its line is valid, so it needs no reset
     always_ff @(posedge clk_i) begin
-      if (alloc_here) begin
+      if (alloc_way_i[w]) begin
         tag_q <= alloc_tag_i;
       end
     end
 
-    // the line as the lookups of this cycle see it, with the grants of the previous one
-    assign valid_o[w]    = valid_q || alloc_here;
-    assign filled_o[w]   = filled_q && !alloc_here;
-    assign unpinned_o[w] = (pins_q == '0) && (up == '0);
+    // Grants, reads, fills and clears wait one cycle in the group registers before they reach
+    // these flops, so the line state is returned with them laid over. A fill that meets an
+    // allocation is of the previous line and is dropped.
+    assign valid_o[w]    = (valid_q && !clear_i) || alloc_way_i[w];
+    assign filled_o[w]   = ((filled_q && !clear_i) || fill_way_i[w]) && !alloc_way_i[w];
+    assign unpinned_o[w] = (clear_i || (pins_q == PinW'(down))) && (up == '0);
     assign tags[w]       = tag_q;
+
+`ifndef SYNTHESIS
+    // pending reads release pins that the flops still hold
+    property p_pins_cover_reads;
+      @(posedge clk_i) disable iff (!rst_ni) pins_q >= PinW'(down);
+    endproperty
+    assert property (p_pins_cover_reads);
+`endif
   end
 
   // recency, touched by at most one port per cycle
   always_comb begin
     touched = '0;
     for (int p = 0; p < NumPorts; p++) begin
-      if (grant_here[p]) begin
-        touched[grant_slot_i[p][WayW-1:0]] = 1'b1;
-      end
+      touched = touched | grant_way_i[p];
     end
   end
 
@@ -150,20 +131,17 @@ module irz_spmv_gather_set #(
 
   // read side of each lookup
   for (genvar p = 0; p < NumPorts; p++) begin : gen_look
-    logic selected;
-
-    assign selected = (look_set_i[p] == set_i);
-    assign look_tags_o[p] = selected ? tags : '0;
-    assign look_valid_o[p] = selected ? valid_o : '0;
-    assign look_unpinned_o[p] = selected ? unpinned_o : '0;
-    assign look_older_o[p] = selected ? older_q : '0;
+    assign look_tags_o[p] = look_sel_i[p] ? tags : '0;
+    assign look_valid_o[p] = look_sel_i[p] ? valid_o : '0;
+    assign look_unpinned_o[p] = look_sel_i[p] ? unpinned_o : '0;
+    assign look_older_o[p] = look_sel_i[p] ? older_q : '0;
   end
 
 `ifndef SYNTHESIS
   for (genvar p = 0; p < NumPorts; p++) begin : gen_port_checks
     for (genvar q = p + 1; q < NumPorts; q++) begin : gen_pair
       property p_one_touch_per_set;
-        @(posedge clk_i) disable iff (!rst_ni) !(grant_here[p] && grant_here[q]);
+        @(posedge clk_i) disable iff (!rst_ni) !((|grant_way_i[p]) && (|grant_way_i[q]));
       endproperty
       assert property (p_one_touch_per_set);
     end
