@@ -281,7 +281,8 @@ order.
      - unused
      - unused
 
-A region of size 0 (cap of 0) is marked not valid. A region's limit is its last byte.
+A region of size 0 (cap of 0) is marked not valid. A region's limit is its last byte. The valid bits
+of the table are reset, so no region is valid before the first command has been checked.
 
 SYMBOLIC has no type. The check accepts any type field on it, and ``cmd_o.desc.dtype`` carries FP32
 for SYMBOLIC whatever the descriptor holds. Every unit takes the type from ``cmd_o`` and none decodes
@@ -372,5 +373,6 @@ The checks are written from the interface specification.
      - reset with commands, records and B responses in flight, then new traffic
 
 Every record is checked when it is issued: sequence number, slot, phase, tag, opcode, status,
-flags, count, result and error address. Assertions cover the APB protocol, one record per
-committed descriptor, the kill and idle handshakes and the record channel.
+flags, count, result and error address. Every reset checks that no output is active and that no
+region of ``cmd_o`` or of the descriptor check is valid. Assertions cover the APB protocol, one
+record per committed descriptor, the kill and idle handshakes and the record channel.

@@ -70,16 +70,16 @@ module irz_cmd_check #(
   logic                                         s1_dot_q;
   logic               [                    2:0] s1_in_shift_q;
   logic               [                    2:0] s1_out_shift_q;
-  logic               [            2*HalfW-1:0] s1_ll_q          [NumProducts];
-  logic               [            2*HalfW-1:0] s1_lh_q          [NumProducts];
-  logic               [            2*HalfW-1:0] s1_hl_q          [NumProducts];
-  logic               [            2*HalfW-1:0] s1_hh_q          [NumProducts];
-  logic               [               DimW+1:0] s1_n_minus_ld_q  [NumProducts];
+  logic               [            2*HalfW-1:0] s1_ll_q        [        NumProducts];
+  logic               [            2*HalfW-1:0] s1_lh_q        [        NumProducts];
+  logic               [            2*HalfW-1:0] s1_hl_q        [        NumProducts];
+  logic               [            2*HalfW-1:0] s1_hh_q        [        NumProducts];
+  logic               [               DimW+1:0] s1_n_minus_ld_q[        NumProducts];
   logic               [     irz_pkg::BlkDimW:0] s1_mb_q;
   logic               [     irz_pkg::BlkDimW:0] s1_kb_q;
-  size_t                                        s1_base_m1_q     [irz_pkg::NumRegions];
+  size_t                                        s1_base_m1_q   [irz_pkg::NumRegions];
   logic               [irz_pkg::NumRegions-1:0] s1_used_q;
-  size_t                                        s1_op_base_m1_q  [NumOperands];
+  size_t                                        s1_op_base_m1_q[        NumOperands];
   logic                                         s1_bcsr_a_q;
   logic                                         s1_a_values_q;
   logic                                         s1_b_matrix_q;
@@ -90,32 +90,35 @@ module irz_cmd_check #(
   // stage 2 sizes
   logic                                         s2_bad_q;
   logic                                         s2_spmm_q;
-  logic               [              2*HalfW:0] s2_mid_q         [NumProducts];
-  logic               [            2*HalfW-1:0] s2_ll_q          [NumProducts];
-  logic               [            2*HalfW-1:0] s2_hh_q          [NumProducts];
+  logic               [              2*HalfW:0] s2_mid_q       [        NumProducts];
+  logic               [            2*HalfW-1:0] s2_ll_q        [        NumProducts];
+  logic               [            2*HalfW-1:0] s2_hh_q        [        NumProducts];
   logic               [                    2:0] s2_out_shift_q;
   logic               [                    2:0] s2_in_shift_q;
-  size_t                                        s2_size_q        [irz_pkg::NumRegions];
-  size_t                                        s2_op_size_q     [NumOperands];
+  size_t                                        s2_size_q      [irz_pkg::NumRegions];
+  size_t                                        s2_op_size_q   [        NumOperands];
 
   // stage 3 and 4 leading-dimension product
   logic                                         s3_bad_q;
   logic                                         s3_spmm_q;
   logic               [                    2:0] s3_out_shift_q;
   logic               [                    2:0] s3_in_shift_q;
-  logic               [                   63:0] s3_product_q     [NumProducts];
-  size_t                                        s3_size_q        [irz_pkg::NumRegions];
-  size_t                                        s3_op_size_q     [NumOperands];
+  logic               [                   63:0] s3_product_q   [        NumProducts];
+  size_t                                        s3_size_q      [irz_pkg::NumRegions];
+  size_t                                        s3_op_size_q   [        NumOperands];
   logic                                         s4_bad_q;
-  size_t                                        s4_size_q        [irz_pkg::NumRegions];
-  size_t                                        s4_op_size_q     [NumOperands];
+  size_t                                        s4_size_q      [irz_pkg::NumRegions];
+  size_t                                        s4_op_size_q   [        NumOperands];
 
   // stage 5 limits
   logic                                         s5_bad_q;
   logic               [irz_pkg::NumRegions-1:0] s5_over;
-  size_t                                        s5_limit         [irz_pkg::NumRegions];
+  size_t                                        s5_limit       [irz_pkg::NumRegions];
   logic               [        NumOperands-1:0] s5_op_over;
-  size_t                                        s5_op_limit      [NumOperands];
+  size_t                                        s5_op_limit    [        NumOperands];
+  logic               [irz_pkg::NumRegions-1:0] region_valid_q;
+  irz_pkg::axi_addr_t                           region_base_q  [irz_pkg::NumRegions];
+  irz_pkg::axi_addr_t                           region_limit_q [irz_pkg::NumRegions];
 
   assign d = desc_i;
 
@@ -208,52 +211,51 @@ module irz_cmd_check #(
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      s1_bad_q         <= !op_present || bad_type || bad_dim || bad_ld || bad_count || bad_align;
-      s1_spmm_q        <= op_spmm;
-      s1_multi_q       <= op_spgemm || op_symbolic || (op_convert && !to_csr);
-      s1_to_bcsr_q     <= op_convert && !to_csr;
-      s1_to_csr_q      <= op_convert && to_csr;
-      s1_vector_q      <= op_spmv || op_axpy;
-      s1_dot_q         <= op_dot;
-      s1_in_shift_q    <= in_shift;
-      s1_out_shift_q   <= out_shift;
-      s1_ll_q[ProductC]         <= d.m[HalfW-1:0] * d.ldc[HalfW-1:0];
-      s1_lh_q[ProductC]         <= d.m[HalfW-1:0] * d.ldc[2*HalfW-1:HalfW];
-      s1_hl_q[ProductC]         <= d.m[2*HalfW-1:HalfW] * d.ldc[HalfW-1:0];
-      s1_hh_q[ProductC]         <= d.m[2*HalfW-1:HalfW] * d.ldc[2*HalfW-1:HalfW];
+      s1_bad_q <= !op_present || bad_type || bad_dim || bad_ld || bad_count || bad_align;
+      s1_spmm_q <= op_spmm;
+      s1_multi_q <= op_spgemm || op_symbolic || (op_convert && !to_csr);
+      s1_to_bcsr_q <= op_convert && !to_csr;
+      s1_to_csr_q <= op_convert && to_csr;
+      s1_vector_q <= op_spmv || op_axpy;
+      s1_dot_q <= op_dot;
+      s1_in_shift_q <= in_shift;
+      s1_out_shift_q <= out_shift;
+      s1_ll_q[ProductC] <= d.m[HalfW-1:0] * d.ldc[HalfW-1:0];
+      s1_lh_q[ProductC] <= d.m[HalfW-1:0] * d.ldc[2*HalfW-1:HalfW];
+      s1_hl_q[ProductC] <= d.m[2*HalfW-1:HalfW] * d.ldc[HalfW-1:0];
+      s1_hh_q[ProductC] <= d.m[2*HalfW-1:HalfW] * d.ldc[2*HalfW-1:HalfW];
       s1_n_minus_ld_q[ProductC] <= n_minus_ldc;
-      s1_ll_q[ProductB]         <= d.k[HalfW-1:0] * d.ldb[HalfW-1:0];
-      s1_lh_q[ProductB]         <= d.k[HalfW-1:0] * d.ldb[2*HalfW-1:HalfW];
-      s1_hl_q[ProductB]         <= d.k[2*HalfW-1:HalfW] * d.ldb[HalfW-1:0];
-      s1_hh_q[ProductB]         <= d.k[2*HalfW-1:HalfW] * d.ldb[2*HalfW-1:HalfW];
+      s1_ll_q[ProductB] <= d.k[HalfW-1:0] * d.ldb[HalfW-1:0];
+      s1_lh_q[ProductB] <= d.k[HalfW-1:0] * d.ldb[2*HalfW-1:HalfW];
+      s1_hl_q[ProductB] <= d.k[2*HalfW-1:HalfW] * d.ldb[HalfW-1:0];
+      s1_hh_q[ProductB] <= d.k[2*HalfW-1:HalfW] * d.ldb[2*HalfW-1:HalfW];
       s1_n_minus_ld_q[ProductB] <= n_minus_ldb;
-      s1_mb_q                   <= (irz_pkg::BlkDimW + 1)'((33'(d.m) + 33'd3) >> 2);
-      s1_kb_q                   <= (irz_pkg::BlkDimW + 1)'((33'(d.k) + 33'd3) >> 2);
-      s1_base_m1_q[0]           <= size_t'(d.c_rowptr) - size_t'(1);
-      s1_base_m1_q[1]           <= size_t'(d.c_colidx) - size_t'(1);
-      s1_base_m1_q[2]           <= size_t'(d.c_values) - size_t'(1);
-      s1_used_q                 <= {uses_cap, uses_cap, 1'b1};
-      s1_op_base_m1_q[0]        <= size_t'(d.a_rowptr) - size_t'(1);
-      s1_op_base_m1_q[1]        <= size_t'(d.a_colidx) - size_t'(1);
-      s1_op_base_m1_q[2]        <= size_t'(d.a_values) - size_t'(1);
-      s1_op_base_m1_q[3]        <= size_t'(d.b_rowptr) - size_t'(1);
-      s1_op_base_m1_q[4]        <= size_t'(d.b_colidx) - size_t'(1);
-      s1_op_base_m1_q[5]        <= size_t'(d.b_values) - size_t'(1);
-      s1_bcsr_a_q               <= op_spmv || op_spmm || op_spgemm || op_symbolic ||
-          (op_convert && to_csr);
-      s1_a_values_q             <= op_spmv || op_spmm || op_spgemm || (op_convert && to_csr);
-      s1_b_matrix_q             <= op_spgemm || op_symbolic;
-      s1_b_values_q             <= op_spgemm;
-      s1_x_of_k_q               <= op_spmv;
-      s1_x_of_m_q               <= op_dot || op_axpy;
+      s1_mb_q <= (irz_pkg::BlkDimW + 1)'((33'(d.m) + 33'd3) >> 2);
+      s1_kb_q <= (irz_pkg::BlkDimW + 1)'((33'(d.k) + 33'd3) >> 2);
+      s1_base_m1_q[0] <= size_t'(d.c_rowptr) - size_t'(1);
+      s1_base_m1_q[1] <= size_t'(d.c_colidx) - size_t'(1);
+      s1_base_m1_q[2] <= size_t'(d.c_values) - size_t'(1);
+      s1_used_q <= {uses_cap, uses_cap, 1'b1};
+      s1_op_base_m1_q[0] <= size_t'(d.a_rowptr) - size_t'(1);
+      s1_op_base_m1_q[1] <= size_t'(d.a_colidx) - size_t'(1);
+      s1_op_base_m1_q[2] <= size_t'(d.a_values) - size_t'(1);
+      s1_op_base_m1_q[3] <= size_t'(d.b_rowptr) - size_t'(1);
+      s1_op_base_m1_q[4] <= size_t'(d.b_colidx) - size_t'(1);
+      s1_op_base_m1_q[5] <= size_t'(d.b_values) - size_t'(1);
+      s1_bcsr_a_q <= op_spmv || op_spmm || op_spgemm || op_symbolic || (op_convert && to_csr);
+      s1_a_values_q <= op_spmv || op_spmm || op_spgemm || (op_convert && to_csr);
+      s1_b_matrix_q <= op_spgemm || op_symbolic;
+      s1_b_values_q <= op_spgemm;
+      s1_x_of_k_q <= op_spmv;
+      s1_x_of_m_q <= op_dot || op_axpy;
     end
   end
 
   // stage 2
   always_ff @(posedge clk_i) begin
     if (valid_q[0]) begin
-      s2_bad_q       <= s1_bad_q;
-      s2_spmm_q      <= s1_spmm_q;
+      s2_bad_q  <= s1_bad_q;
+      s2_spmm_q <= s1_spmm_q;
       for (int p = 0; p < NumProducts; p++) begin
         s2_mid_q[p] <= (2 * HalfW + 1)'(s1_lh_q[p]) + (2 * HalfW + 1)'(s1_hl_q[p]);
       end
@@ -349,10 +351,12 @@ module irz_cmd_check #(
       s4_size_q    <= s3_size_q;
       s4_op_size_q <= s3_op_size_q;
       if (s3_spmm_q) begin
-        s4_size_q[0] <= (size_t'(s3_product_q[ProductC]) +
-            size_t'($signed(s1_n_minus_ld_q[ProductC]))) << s3_out_shift_q;
-        s4_op_size_q[3] <= (size_t'(s3_product_q[ProductB]) +
-            size_t'($signed(s1_n_minus_ld_q[ProductB]))) << s3_in_shift_q;
+        s4_size_q[0] <= (size_t'(s3_product_q[ProductC]) + size_t'($signed(
+            s1_n_minus_ld_q[ProductC]
+        ))) << s3_out_shift_q;
+        s4_op_size_q[3] <= (size_t'(s3_product_q[ProductB]) + size_t'($signed(
+            s1_n_minus_ld_q[ProductB]
+        ))) << s3_in_shift_q;
       end
     end
   end
@@ -377,19 +381,35 @@ module irz_cmd_check #(
     end
   end
 
+  // valid bits are reset because they steer the write engine's region guard
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      region_valid_q <= '0;
+    end else if (valid_q[3]) begin
+      for (int r = 0; r < irz_pkg::NumRegions; r++) begin
+        region_valid_q[r] <= s1_used_q[r] && (s4_size_q[r] != '0);
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (valid_q[3]) begin
       for (int r = 0; r < irz_pkg::NumRegions; r++) begin
-        region_o[r].valid <= s1_used_q[r] && (s4_size_q[r] != '0);
-        region_o[r].limit <= s5_limit[r][irz_pkg::AxiAddrW-1:0];
+        region_limit_q[r] <= s5_limit[r][irz_pkg::AxiAddrW-1:0];
       end
-      region_o[0].base <= d.c_rowptr;
-      region_o[1].base <= d.c_colidx;
-      region_o[2].base <= d.c_values;
+      region_base_q[0] <= d.c_rowptr;
+      region_base_q[1] <= d.c_colidx;
+      region_base_q[2] <= d.c_values;
       mb_o <= irz_pkg::blocks_of(d.m);
       kb_o <= irz_pkg::blocks_of(d.k);
       nb_o <= irz_pkg::blocks_of(d.n);
     end
+  end
+
+  for (genvar r = 0; r < irz_pkg::NumRegions; r++) begin : gen_region
+    assign region_o[r].valid = region_valid_q[r];
+    assign region_o[r].base  = region_base_q[r];
+    assign region_o[r].limit = region_limit_q[r];
   end
 
   assign done_o = valid_q[Stages-1];

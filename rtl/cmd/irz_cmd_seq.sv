@@ -68,7 +68,9 @@ module irz_cmd_seq
   logic                                           kill_q;
   logic                                           build_q;
   logic                 [            SettleW-1:0] age_q;
-  irz_pkg::irz_region_t [irz_pkg::NumRegions-1:0] region_q;
+  logic                 [irz_pkg::NumRegions-1:0] region_valid_q;
+  irz_pkg::axi_addr_t                             region_base_q   [irz_pkg::NumRegions];
+  irz_pkg::axi_addr_t                             region_limit_q  [irz_pkg::NumRegions];
   logic                 [   irz_pkg::BlkDimW-1:0] mb_q;
   logic                 [   irz_pkg::BlkDimW-1:0] kb_q;
   logic                 [   irz_pkg::BlkDimW-1:0] nb_q;
@@ -288,12 +290,26 @@ module irz_cmd_seq
   end
 
   // command held for the units
+  // valid bits are reset because they steer the write engine's region guard
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      region_valid_q <= '0;
+    end else if (state_q == SeqCheck && check_done_i) begin
+      for (int r = 0; r < irz_pkg::NumRegions; r++) begin
+        region_valid_q[r] <= check_region_i[r].valid;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (state_q == SeqCheck && check_done_i) begin
-      region_q <= check_region_i;
-      mb_q     <= check_mb_i;
-      kb_q     <= check_kb_i;
-      nb_q     <= check_nb_i;
+      for (int r = 0; r < irz_pkg::NumRegions; r++) begin
+        region_base_q[r]  <= check_region_i[r].base;
+        region_limit_q[r] <= check_region_i[r].limit;
+      end
+      mb_q <= check_mb_i;
+      kb_q <= check_kb_i;
+      nb_q <= check_nb_i;
     end
   end
 
@@ -310,13 +326,18 @@ module irz_cmd_seq
 
   assign cmd_start_o   = cmd_start_q;
   assign kill_o        = kill_q;
-  assign cmd_o.region  = region_q;
   assign cmd_o.desc    = cmd_desc;
   assign cmd_o.queue   = holder_q;
   assign cmd_o.seq     = seq_q;
   assign cmd_o.mb      = mb_q;
   assign cmd_o.kb      = kb_q;
   assign cmd_o.nb      = nb_q;
+
+  for (genvar r = 0; r < irz_pkg::NumRegions; r++) begin : gen_region
+    assign cmd_o.region[r].valid = region_valid_q[r];
+    assign cmd_o.region[r].base  = region_base_q[r];
+    assign cmd_o.region[r].limit = region_limit_q[r];
+  end
 
   // queue events
   for (genvar q = 0; q < NumQueues; q++) begin : gen_queue_events

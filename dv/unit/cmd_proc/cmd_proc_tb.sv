@@ -734,6 +734,11 @@ module cmd_proc_tb;
       @(negedge clk);
       if (apb.rsp.pready || rec_valid || cmd_start || kill || irq)
         $fatal(1, "output active during reset");
+      for (int r = 0; r < NumRegions; r++) begin
+        if (cmd.region[r].valid || chk_region[r].valid) begin
+          $fatal(1, "region %0d valid during reset", r);
+        end
+      end
     end
     rst_n = 1;
     if (first_access) begin
