@@ -90,7 +90,9 @@ slot of index k is k mod 512 and its tag is k / 512. The tag RAM is read in the 
 compared in the second, with the tag written by the index ahead forwarded when both name the same
 slot. A hit passes on. A miss writes the tag, sets the slot's valid flop and sends k to the B fetch,
 provided fewer than FillDepth misses are outstanding. Each index then enters the lookahead queue with
-its miss flag. The valid flops are cleared at command start and kill.
+its miss flag. A miss enters the lookahead queue and the B fetch in the same cycle. Each side is
+offered the index only while the other side is ready, so an offer can be withdrawn before it is
+taken. The valid flops are cleared at command start and kill.
 
 The walk handles one index or one window mark per cycle. A miss takes the head of the fill queue and
 writes it into the data RAM. A hit reads the data RAM. Because data is written in index order at the

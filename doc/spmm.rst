@@ -573,7 +573,7 @@ Four modules take part:
 
 * ``irz_spmm_out`` holds the row address setup and the issue stage, and places the results that leave
   the lanes.
-* ``irz_spmm_out_old`` walks old C, issues the reads and holds the returned beats per element row.
+* ``irz_spmm_out_read_c`` walks old C, issues the reads and holds the returned beats per element row.
 * ``irz_spmm_out_pack`` keeps one open beat per element row, queues the finished beats and sends one
   beat per cycle.
 * ``irz_scale`` holds the command mode, the register in front of the lanes, the four lane groups
@@ -762,10 +762,10 @@ Assertions
        without a strobe
      - ``irz_spmm_out_pack``
    * - WrSpmvY and RdYOld hold while stalled, and every read burst stays inside its granule
-     - ``irz_spmm_out_pack``, ``irz_spmm_out_old``
+     - ``irz_spmm_out_pack``, ``irz_spmm_out_read_c``
    * - every response has a burst waiting for it and a place in its buffer, the buffer never holds more
        than was reserved, and no record is taken without its old data
-     - ``irz_spmm_out_old``
+     - ``irz_spmm_out_read_c``
    * - the beta and alpha passes of an element leave together
      - ``irz_scale_lanes``
    * - the side of the other command drives no request, write or lane input, and no lane starts

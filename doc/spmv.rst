@@ -56,7 +56,7 @@ Structure
      - old y reads and entry of finished rows into the lanes, scaled-row queue
    * - irz_spmv_ywrite
      - y write coalescer
-   * - irz_spmm_out, irz_spmm_out_old, irz_spmm_out_pack
+   * - irz_spmm_out, irz_spmm_out_read_c, irz_spmm_out_pack
      - SPMM side of the scaling stage, described with SPMM
 
 The file lists are ``rtl/spmv/irz_meta_fetch.f`` and ``rtl/spmv/irz_spmv_path.f``. The path list

@@ -168,6 +168,19 @@ module irz_block_array #(
   end
 
   // a group buffer frees once every unit has passed its group end
+  logic [NumBufs-1:0][Cfg.NumUnits-1:0] released;
+
+  always_comb begin
+    released = released_q;
+    for (int unsigned b = 0; b < NumBufs; b++) begin
+      for (int unsigned u = 0; u < Cfg.NumUnits; u++) begin
+        if (release_valid[u] && (release_buf[u] == 1'(b))) begin
+          released[b][u] = 1'b1;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       grp_full_q <= '0;
@@ -177,18 +190,11 @@ module irz_block_array #(
       released_q <= '0;
     end else begin
       for (int unsigned b = 0; b < NumBufs; b++) begin
-        logic [Cfg.NumUnits-1:0] released;
-        released = released_q[b];
-        for (int unsigned u = 0; u < Cfg.NumUnits; u++) begin
-          if (release_valid[u] && (release_buf[u] == 1'(b))) begin
-            released[u] = 1'b1;
-          end
-        end
-        if (&released) begin
+        if (&released[b]) begin
           grp_full_q[b] <= 1'b0;
           released_q[b] <= '0;
         end else begin
-          released_q[b] <= released;
+          released_q[b] <= released[b];
           if (grp_fire && grp_i.last && (grp_i.group_buf == 1'(b))) begin
             grp_full_q[b] <= 1'b1;
           end

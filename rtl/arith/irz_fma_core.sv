@@ -42,6 +42,14 @@ module irz_fma_core #(
   localparam int unsigned ExpIntW = ExpW + 3;
   localparam int unsigned Stages = MulStages + AddStages;
 
+  if (MulStages != 2 && MulStages != 3) begin : gen_mul_stages_check
+    $error("irz_fma_core: MulStages must be 2 or 3");
+  end
+
+  if (AddStages != 3 && AddStages != 4) begin : gen_add_stages_check
+    $error("irz_fma_core: AddStages must be 3 or 4");
+  end
+
   // exponent constants, window bit i weighs 2^(win_exp - Bias - 2 FracW - Guard + i)
   localparam int Bias = 2 ** (ExpW - 1) - 1;
   localparam int ExpAllOnes = 2 ** ExpW - 1;
@@ -504,13 +512,6 @@ module irz_fma_core #(
   assign overflow_o  = out_valid_o & out_q.overflow;
 
 `ifndef SYNTHESIS
-  initial begin
-    assert (MulStages == 2 || MulStages == 3)
-    else $fatal(1, "MulStages must be 2 or 3");
-    assert (AddStages == 3 || AddStages == 4)
-    else $fatal(1, "AddStages must be 3 or 4");
-  end
-
   flags_need_valid_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (invalid_o || overflow_o) |-> out_valid_o);
   invalid_gives_nan_a :

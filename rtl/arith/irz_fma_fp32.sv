@@ -12,6 +12,8 @@ module irz_fma_fp32 (
     output logic        overflow_o
 );
 
+  localparam int unsigned Latency = irz_pkg::Fp32MulStages + irz_pkg::Fp32AddStages;
+
   irz_fma_core #(
       .ExpW(8),
       .FracW(23),
@@ -31,5 +33,15 @@ module irz_fma_fp32 (
       .invalid_o  (invalid_o),
       .overflow_o (overflow_o)
   );
+
+`ifndef SYNTHESIS
+  // one result per operand, a fixed latency later
+  in_gives_out_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> ##Latency out_valid_o);
+  out_has_in_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> $past(
+      in_valid_i, Latency
+  ));
+`endif
 
 endmodule

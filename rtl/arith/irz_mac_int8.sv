@@ -12,6 +12,7 @@ module irz_mac_int8 (
 
   localparam int unsigned ProdW = 16;
   localparam int unsigned AccW = 32;
+  localparam int unsigned Latency = irz_pkg::Fp32MulStages + irz_pkg::Fp32AddStages;
 
   typedef struct packed {
     logic [ProdW-1:0] prod;
@@ -54,5 +55,15 @@ module irz_mac_int8 (
   );
 
   assign out_valid_o = sum_valid;
+
+`ifndef SYNTHESIS
+  // one result per operand, a fixed latency later
+  in_gives_out_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> ##Latency out_valid_o);
+  out_has_in_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> $past(
+      in_valid_i, Latency
+  ));
+`endif
 
 endmodule

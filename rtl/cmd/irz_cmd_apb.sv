@@ -40,15 +40,26 @@ module irz_cmd_apb
   localparam logic [31:0] ConfigValue = {
     8'(Cfg.NumUnits), 4'(Cfg.NumWrPorts), 4'(Cfg.NumRdPorts), 8'(Cfg.RingSlots), 8'(Cfg.NumQueues)
   };
-  localparam logic [3:0] GlobalPage = 4'h0;
-  localparam logic [3:0] QueuePage = 4'h1;
-  localparam logic [5:0] LastQueueReg = 6'(irz_pkg::QRegWordMask >> 2);
+
+  // paddr fields
+  localparam int unsigned OffsetW = irz_pkg::QueueStrideLog2;
+  localparam int unsigned PageLsb = OffsetW + QueueW;
+  localparam int unsigned PageW = irz_pkg::ApbAddrW - PageLsb;
+  localparam int unsigned WindowBit = $clog2(irz_pkg::QRegWindow);
+  localparam int unsigned WordLsb = $clog2(irz_pkg::ApbDataW / 8);
+  localparam int unsigned RegIdxW = OffsetW - WordLsb;
+  localparam int unsigned StrobeW = irz_pkg::ApbDataW / 8;
+
+  localparam logic [PageW-1:0] GlobalPage = '0;
+  localparam logic [PageW-1:0] QueuePage = PageW'(irz_pkg::QueueBase >> PageLsb);
+  localparam logic [RegIdxW-1:0] LastQueueReg = RegIdxW'(irz_pkg::QRegWordMask >> WordLsb);
+  localparam logic [StrobeW-1:0] FullStrobe = '1;
 
   apb_state_e                                   state_q;
   logic                 [irz_pkg::ApbAddrW-1:0] addr_q;
   logic                                         write_q;
   logic                 [irz_pkg::ApbDataW-1:0] wdata_q;
-  logic                 [                  3:0] strb_q;
+  logic                 [          StrobeW-1:0] strb_q;
 
   // decoded access
   logic                                         dec_global_q;
@@ -94,8 +105,8 @@ module irz_cmd_apb
   assign access = apb_req_i.psel && apb_req_i.penable;
 
   // address decode
-  assign is_global = (addr_q[15:12] == GlobalPage);
-  assign is_queue = (addr_q[15:12] == QueuePage);
+  assign is_global = (addr_q[irz_pkg::ApbAddrW-1:PageLsb] == GlobalPage);
+  assign is_queue = (addr_q[irz_pkg::ApbAddrW-1:PageLsb] == QueuePage);
 
   always_comb begin
     global_mapped = 1'b0;
@@ -116,10 +127,10 @@ module irz_cmd_apb
     endcase
   end
 
-  assign queue_mapped = addr_q[7] || (addr_q[7:2] <= LastQueueReg);
+  assign queue_mapped = addr_q[WindowBit] || (addr_q[OffsetW-1:WordLsb] <= LastQueueReg);
 
   always_comb begin
-    case (addr_q[7:0])
+    case (addr_q[OffsetW-1:0])
       irz_pkg::QRegStatus, irz_pkg::QRegHead, irz_pkg::QRegTail, irz_pkg::QRegSeq,
       irz_pkg::QRegCplWrite, irz_pkg::QRegWordMask:
       queue_ro = 1'b1;
@@ -166,13 +177,13 @@ module irz_cmd_apb
     end else if (state_q == ApbDecode) begin
       dec_global_q <= is_global && global_mapped;
       dec_queue_q <= is_queue && queue_mapped;
-      dec_window_q <= is_queue && addr_q[7];
-      dec_error_q  <= (addr_q[1:0] != '0) ||
+      dec_window_q <= is_queue && addr_q[WindowBit];
+      dec_error_q  <= (addr_q[WordLsb-1:0] != '0) ||
           !((is_global && global_mapped) || (is_queue && queue_mapped)) ||
-          (write_q && (strb_q != 4'hF)) ||
+          (write_q && (strb_q != FullStrobe)) ||
           (write_q && ((is_global && global_ro) || (is_queue && queue_ro)));
-      dec_qidx_q <= addr_q[11:8];
-      dec_offset_q <= addr_q[7:0];
+      dec_qidx_q <= addr_q[PageLsb-1:OffsetW];
+      dec_offset_q <= addr_q[OffsetW-1:0];
     end
   end
 

@@ -101,8 +101,8 @@ package irz_pkg;
   localparam logic [1:0] AxiRespDecerr = 2'b11;
 
   typedef struct packed {
-    axi_id_t   id;
-    axi_addr_t addr;
+    axi_id_t    id;
+    axi_addr_t  addr;
     logic [7:0] len;
     logic [2:0] size;
     logic [1:0] burst;
@@ -320,12 +320,12 @@ package irz_pkg;
   // dispatched command, held stable from start until the record is issued
   typedef struct packed {
     irz_region_t [NumRegions-1:0] region;
-    irz_desc_t             desc;
-    logic [QueueIdxW-1:0]  queue;
-    logic [31:0]           seq;
-    logic [BlkDimW-1:0]    mb;
-    logic [BlkDimW-1:0]    kb;
-    logic [BlkDimW-1:0]    nb;
+    irz_desc_t                    desc;
+    logic [QueueIdxW-1:0]         queue;
+    logic [31:0]                  seq;
+    logic [BlkDimW-1:0]           mb;
+    logic [BlkDimW-1:0]           kb;
+    logic [BlkDimW-1:0]           nb;
   } irz_cmd_t;
 
   // completion record, 8 little-endian words
@@ -363,25 +363,25 @@ package irz_pkg;
   } irz_rd_rsp_t;
 
   typedef enum logic [4:0] {
-    RdMetaRow  = 5'd0,
-    RdMetaIdx  = 5'd1,
-    RdSpmvA0   = 5'd2,
-    RdSpmvA1   = 5'd3,
-    RdSpmvA2   = 5'd4,
-    RdSpmvA3   = 5'd5,
-    RdGather0  = 5'd6,
-    RdGather1  = 5'd7,
-    RdYOld     = 5'd8,
-    RdMetaB    = 5'd9,
-    RdALoad    = 5'd10,
-    RdBcache0  = 5'd11,
-    RdBcache1  = 5'd12,
-    RdBcache2  = 5'd13,
-    RdBcache3  = 5'd14,
-    RdConvert0 = 5'd15,
-    RdConvert1 = 5'd16,
-    RdVecX     = 5'd17,
-    RdVecY     = 5'd18,
+    RdMetaRow   = 5'd0,
+    RdMetaIdx   = 5'd1,
+    RdSpmvA0    = 5'd2,
+    RdSpmvA1    = 5'd3,
+    RdSpmvA2    = 5'd4,
+    RdSpmvA3    = 5'd5,
+    RdGather0   = 5'd6,
+    RdGather1   = 5'd7,
+    RdYOld      = 5'd8,
+    RdMetaB     = 5'd9,
+    RdALoad     = 5'd10,
+    RdBcache0   = 5'd11,
+    RdBcache1   = 5'd12,
+    RdBcache2   = 5'd13,
+    RdBcache3   = 5'd14,
+    RdConvert0  = 5'd15,
+    RdConvert1  = 5'd16,
+    RdVecX      = 5'd17,
+    RdVecY      = 5'd18,
     RdMetaBWalk = 5'd19
   } irz_rd_client_e;
 
@@ -470,8 +470,8 @@ package irz_pkg;
   localparam int unsigned NumWrClients = 5;
 
   typedef struct packed {
-    axi_addr_t              addr;
-    logic [RecordBits-1:0]  data;
+    axi_addr_t             addr;
+    logic [RecordBits-1:0] data;
   } irz_rec_req_t;
 
   // fp lane pipeline depths
@@ -558,10 +558,10 @@ package irz_pkg;
   } irz_spmv_idx_req_t;
 
   typedef struct packed {
-    logic [SpmvCtxW-1:0]             ctx;
-    logic [IdxPerBeat-1:0][31:0]     index;
-    logic [IdxPosW-1:0]              first_pos;
-    logic [IdxPosW-1:0]              last_pos;
+    logic [SpmvCtxW-1:0]         ctx;
+    logic [IdxPerBeat-1:0][31:0] index;
+    logic [IdxPosW-1:0]          first_pos;
+    logic [IdxPosW-1:0]          last_pos;
   } irz_spmv_idx_beat_t;
 
   // finished row sum, and the scaled y elements of a block row
@@ -636,22 +636,22 @@ package irz_pkg;
   // one window of up to 32 C block rows, or one panel pass of a single row; column blocks
   // col_base .. col_base + P - 1 with P = H >> wlog map to accumulator slot (row << log2 P) + col
   typedef struct packed {
-    logic                  half;
-    logic [BlkDimW-1:0]    row0;
-    logic [WinRowsW-1:0]   rows;
-    logic [WinLogW-1:0]    wlog;
-    logic [BlkDimW-1:0]    col_base;
-    logic                  first_panel;
-    logic                  last_panel;
-    logic                  fifo;
+    logic                half;
+    logic [BlkDimW-1:0]  row0;
+    logic [WinRowsW-1:0] rows;
+    logic [WinLogW-1:0]  wlog;
+    logic [BlkDimW-1:0]  col_base;
+    logic                first_panel;
+    logic                last_panel;
+    logic                fifo;
   } irz_gemm_win_t;
 
   // A value blocks of a window or panel pass, loaded into A buffer half 'half'
   typedef struct packed {
-    logic                  half;
-    logic                  fifo;
-    logic [BlkIdxW-1:0]    first;
-    logic [BlkIdxW-1:0]    count;
+    logic               half;
+    logic               fifo;
+    logic [BlkIdxW-1:0] first;
+    logic [BlkIdxW-1:0] count;
   } irz_gemm_aload_t;
 
   typedef enum logic [1:0] {
@@ -671,24 +671,24 @@ package irz_pkg;
 
   // B side of one k-group: block row k of B, its in-panel blocks b_first .. b_first + b_count - 1
   typedef struct packed {
-    logic [BlkDimW-1:0]    k;
-    logic [3:0]            kmask;
-    logic [BlkIdxW-1:0]    b_first;
-    logic [BlkIdxW-1:0]    b_count;
+    logic [BlkDimW-1:0] k;
+    logic [3:0]         kmask;
+    logic [BlkIdxW-1:0] b_first;
+    logic [BlkIdxW-1:0] b_count;
   } irz_gemm_kgrp_t;
 
   // block column of each B block named by the k-group stream, in the same order
   typedef struct packed {
-    logic [BlkDimW-1:0]    col;
-    logic                  last;
+    logic [BlkDimW-1:0] col;
+    logic               last;
   } irz_gemm_bcol_t;
 
   // B block delivered by the cache, last marks the end of its k-group
   typedef struct packed {
-    logic [RawBlockW-1:0]  b;
-    logic [BlkDimW-1:0]    col;
-    logic [3:0]            kmask;
-    logic                  last;
+    logic [RawBlockW-1:0] b;
+    logic [BlkDimW-1:0]   col;
+    logic [3:0]           kmask;
+    logic                 last;
   } irz_gemm_bblk_t;
 
   // window control from the dispatcher to the accumulator
@@ -720,19 +720,19 @@ package irz_pkg;
 
   // drained C block, or a row end with no block
   typedef struct packed {
-    logic [BlkDimW-1:0]    row;
-    logic [BlkDimW-1:0]    col;
-    logic [AccBlockW-1:0]  sum;
-    logic                  block;
-    logic                  row_end;
+    logic [BlkDimW-1:0]   row;
+    logic [BlkDimW-1:0]   col;
+    logic [AccBlockW-1:0] sum;
+    logic                 block;
+    logic                 row_end;
   } irz_gemm_cblk_t;
 
   // spmm link: dense B blocks (k, col_first) to (k, col_first + col_count - 1) of one k-group
   typedef struct packed {
-    logic [BlkDimW-1:0]    k;
-    logic [3:0]            kmask;
-    logic [BlkDimW-1:0]    col_first;
-    logic [AccAddrW:0]     col_count;
+    logic [BlkDimW-1:0] k;
+    logic [3:0]         kmask;
+    logic [BlkDimW-1:0] col_first;
+    logic [AccAddrW:0]  col_count;
   } irz_spmm_breq_t;
 
 endpackage

@@ -1,5 +1,5 @@
 module irz_convert_bcsr_lane #(
-    parameter int unsigned EntryW = 33,
+    parameter int unsigned EntryW = irz_convert_bcsr_pkg::SourceEntryW,
     parameter int unsigned BufBeats = 64,
     parameter int unsigned IdxCreditBeats = 32
 ) (
@@ -43,6 +43,8 @@ module irz_convert_bcsr_lane #(
   localparam int unsigned RowSlots = 8;
   localparam int unsigned SlotW = $clog2(RowSlots);
   localparam int unsigned EntryQueueDepth = 4;
+  localparam int unsigned BeatLsb = $clog2(BeatBytes);
+  localparam int unsigned IndexLsb = 2;
 
   typedef logic [SlotW:0] row_ptr_t;
 
@@ -195,25 +197,25 @@ module irz_convert_bcsr_lane #(
   assign emit_eor = row_on_q && (left_q == '0) && stage_free && !halt_i;
   assign emit_entry = row_on_q && (left_q != '0) && idx_valid && val_valid && stage_free && !halt_i;
 
-  assign idx_beat_end = (idx_addr_q[5:2] == 4'hF);
+  assign idx_beat_end = (idx_addr_q[BeatLsb-1:IndexLsb] == '1);
   always_comb begin
     case (value_shift_i)
-      2'd0: val_beat_end = (val_addr_q[5:0] == 6'h3F);
-      2'd1: val_beat_end = (val_addr_q[5:1] == 5'h1F);
-      2'd2: val_beat_end = (val_addr_q[5:2] == 4'hF);
-      default: val_beat_end = (val_addr_q[5:3] == 3'h7);
+      2'd0: val_beat_end = (val_addr_q[BeatLsb-1:0] == '1);
+      2'd1: val_beat_end = (val_addr_q[BeatLsb-1:1] == '1);
+      2'd2: val_beat_end = (val_addr_q[BeatLsb-1:2] == '1);
+      default: val_beat_end = (val_addr_q[BeatLsb-1:3] == '1);
     endcase
   end
   assign idx_pop  = emit_entry && (idx_beat_end || last_of_row);
   assign val_pop  = emit_entry && (val_beat_end || last_of_row);
 
-  assign idx_word = idx_data[32*idx_addr_q[5:2]+:32];
+  assign idx_word = idx_data[32*idx_addr_q[BeatLsb-1:IndexLsb]+:32];
   always_comb begin
     case (value_shift_i)
-      2'd0: val_word = 64'(val_data[8*val_addr_q[5:0]+:8]);
-      2'd1: val_word = 64'(val_data[16*val_addr_q[5:1]+:16]);
-      2'd2: val_word = 64'(val_data[32*val_addr_q[5:2]+:32]);
-      default: val_word = val_data[64*val_addr_q[5:3]+:64];
+      2'd0: val_word = 64'(val_data[8*val_addr_q[BeatLsb-1:0]+:8]);
+      2'd1: val_word = 64'(val_data[16*val_addr_q[BeatLsb-1:1]+:16]);
+      2'd2: val_word = 64'(val_data[32*val_addr_q[BeatLsb-1:2]+:32]);
+      default: val_word = val_data[64*val_addr_q[BeatLsb-1:3]+:64];
     endcase
   end
 

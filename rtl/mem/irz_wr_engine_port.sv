@@ -117,8 +117,7 @@ module irz_wr_engine_port #(
   };
   assign s1_low_addr = {s1_beat_line, first_strobe(s1_q.strb)};
   assign s1_high_addr = {s1_beat_line, last_strobe(s1_q.strb)};
-  assign s1_outside = (s1_low_addr < s1_region.base) ||
-      (s1_high_addr > s1_region.limit);
+  assign s1_outside = (s1_low_addr < s1_region.base) || (s1_high_addr > s1_region.limit);
   assign s1_oob = !s1_q.rec && !s1_q.abandon && (!s1_region_ok || s1_q.crosses || s1_outside);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

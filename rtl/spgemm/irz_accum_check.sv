@@ -158,8 +158,9 @@ module irz_accum_check #(
       sum_half[u] = wait_half_q[u][sum_stage];
       sum_slot[u] = wait_slot_q[u][sum_stage];
       sum_owed[u] = wait_valid_q[u][sum_stage] && busy_q[sum_half[u]][sum_slot[u]];
-      sum_stale[u] = wait_valid_q[u][sum_stage] && (fold(acc_sum_i[u]) !=
-          (has_q[sum_half[u]][sum_slot[u]] ? fold_q[sum_half[u]][sum_slot[u]] : 32'd0));
+      sum_stale[u] = wait_valid_q[u][sum_stage] &&
+          (fold(acc_sum_i[u]) !=
+           (has_q[sum_half[u]][sum_slot[u]] ? fold_q[sum_half[u]][sum_slot[u]] : 32'd0));
       read_half[u] = unit_rd_half_i[u];
       read_slot_index[u] =
           read_slot(UnitW'(u), unit_rd_bank_i[u], unit_rd_sub_i[u], unit_rd_word_i[u], fp64_i);

@@ -36,6 +36,11 @@ module irz_bcache #(
   // pinned lines and k-groups between the tag check and delivery
   localparam int unsigned PinDepth = 4 * Cfg.Lookahead;
 
+  // byte address fields
+  localparam int unsigned LineLsb = $clog2(GranuleBytes);
+  localparam int unsigned BeatLsb = $clog2(BeatBytes);
+  localparam logic [BeatIdxW-1:0] LastBeat = '1;
+
   logic                                       clear;
   logic                                       active_q;
   irz_dtype_e                                 cmd_dtype;
@@ -47,10 +52,10 @@ module irz_bcache #(
   logic                                       fp64_q;
   logic              [                   1:0] blk_shift_q;
   logic              [                   1:0] unit_shift_q;
-  logic              [                   7:0] base_low_q;
+  logic              [           LineLsb-1:0] base_low_q;
   logic              [         LineAddrW-1:0] base_line_q;
   logic              [          RelLineW-1:0] end_rel_q;
-  logic              [                   1:0] end_beat_q;
+  logic              [          BeatIdxW-1:0] end_beat_q;
   /* verilator lint_off UNUSEDSIGNAL */
   logic              [           OffsetW-1:0] array_last;
   logic              [           OffsetW-1:0] in2_last;
@@ -146,7 +151,7 @@ module irz_bcache #(
   // command fields, held until the next start
   assign cmd_dtype = irz_dtype_e'(cmd_i.desc.dtype);
   assign cmd_shift = elem_shift_in(cmd_dtype);
-  assign array_last = OffsetW'(cmd_i.desc.b_values[7:0]) +
+  assign array_last = OffsetW'(cmd_i.desc.b_values[LineLsb-1:0]) +
       (OffsetW'(cmd_i.desc.b_nnz[BlkIdxW-1:0]) << (4 + cmd_shift)) - OffsetW'(1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -165,10 +170,10 @@ module irz_bcache #(
 
   always_ff @(posedge clk_i) begin
     if (cmd_start_i) begin
-      base_low_q  <= cmd_i.desc.b_values[7:0];
-      base_line_q <= cmd_i.desc.b_values[AxiAddrW-1:8];
-      end_rel_q   <= array_last[OffsetW-1:8];
-      end_beat_q  <= array_last[7:6];
+      base_low_q  <= cmd_i.desc.b_values[LineLsb-1:0];
+      base_line_q <= cmd_i.desc.b_values[AxiAddrW-1:LineLsb];
+      end_rel_q   <= array_last[OffsetW-1:LineLsb];
+      end_beat_q  <= array_last[LineLsb-1:BeatLsb];
     end
   end
 
@@ -211,9 +216,9 @@ module irz_bcache #(
   assign ahead_in = '{
           key: in2_key_q,
           kmask: in2_kmask_q,
-          rel_first: in2_offset_q[OffsetW-1:8],
-          rel_last: in2_last[OffsetW-1:8],
-          offset: in2_offset_q[7:0],
+          rel_first: in2_offset_q[OffsetW-1:LineLsb],
+          rel_last: in2_last[OffsetW-1:LineLsb],
+          offset: in2_offset_q[LineLsb-1:0],
           unit_count: fp64_q ? {in2_count_q, 1'b0} : UnitCountW'(in2_count_q)
       };
 
@@ -273,8 +278,8 @@ module irz_bcache #(
           rel: cur_rel_q,
           line: cur_line_q,
           key: cur_key_q,
-          first_beat: (cur_rel_q == '0) ? base_low_q[7:6] : 2'd0,
-          last_beat: (cur_rel_q == end_rel_q) ? end_beat_q : 2'd3
+          first_beat: (cur_rel_q == '0) ? base_low_q[LineLsb-1:BeatLsb] : '0,
+          last_beat: (cur_rel_q == end_rel_q) ? end_beat_q : LastBeat
       };
   assign look_take = cur_valid_q && look_ready;
   assign cur_done = look_take && (cur_rel_q == cur_rel_last_q);

@@ -309,7 +309,9 @@ module irz_gemm_feed_dispatch #(
   column_in_panel_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
       take |-> blk.col >= win_q.col_base &&
-      blk.col - win_q.col_base < (BlkDimW'(acc_half_blocks(Cfg, 1'b0)) >> win_q.wlog));
+      blk.col - win_q.col_base < (BlkDimW'(acc_half_blocks(
+      Cfg, 1'b0
+  )) >> win_q.wlog));
 `endif
 
 endmodule

@@ -256,16 +256,24 @@ module irz_gemm_merge_core #(
   always_comb begin
     refill_row = '0;
     for (int r = Rows - 1; r >= 0; r--) begin
-      if (topup[r] && ahead_q[r]) refill_row = RowW'(r);
+      if (topup[r] && ahead_q[r]) begin
+        refill_row = RowW'(r);
+      end
     end
     for (int r = Rows - 1; r >= 0; r--) begin
-      if (urgent[r] && ahead_q[r]) refill_row = RowW'(r);
+      if (urgent[r] && ahead_q[r]) begin
+        refill_row = RowW'(r);
+      end
     end
     for (int r = Rows - 1; r >= 0; r--) begin
-      if (topup[r] && !ahead_q[r]) refill_row = RowW'(r);
+      if (topup[r] && !ahead_q[r]) begin
+        refill_row = RowW'(r);
+      end
     end
     for (int r = Rows - 1; r >= 0; r--) begin
-      if (urgent[r] && !ahead_q[r]) refill_row = RowW'(r);
+      if (urgent[r] && !ahead_q[r]) begin
+        refill_row = RowW'(r);
+      end
     end
   end
 
@@ -432,7 +440,9 @@ module irz_gemm_merge_core #(
   always_comb begin
     pick_row = '0;
     for (int r = 0; r < Rows; r++) begin
-      if (pick_onehot[r]) pick_row = RowW'(r);
+      if (pick_onehot[r]) begin
+        pick_row = RowW'(r);
+      end
     end
   end
 

@@ -87,6 +87,7 @@ module irz_gemm_merge_out #(
   logic signed     [                    32:0] k_left;
   logic                                       panel_member;
   hold_t                                      hold_in;
+  range_t                                     range_in;
   logic                                       hold_in_ready;
   logic                                       hold_push;
   logic                                       hold_valid;
@@ -186,6 +187,14 @@ module irz_gemm_merge_out #(
       .count_o    (hold_fill)
   );
 
+  assign range_in = '{
+          pad: '0,
+          beyond_valid: range_beyond_valid_i,
+          beyond: range_beyond_i,
+          first: range_first_i,
+          count: range_count_i
+      };
+
   // range walks return in order and never outnumber the held members
   irz_fifo_ram #(
       .T    (range_t),
@@ -196,13 +205,7 @@ module irz_gemm_merge_out #(
       .flush_i    (flush_i),
       .in_valid_i (range_valid_i),
       .in_ready_o (range_ready_o),
-      .in_data_i  (range_t'{
-          pad: '0,
-          beyond_valid: range_beyond_valid_i,
-          beyond: range_beyond_i,
-          first: range_first_i,
-          count: range_count_i
-      }),
+      .in_data_i  (range_in),
       .out_valid_o(range_fifo_valid),
       .out_ready_i(range_pop),
       .out_data_o (range_head),
@@ -256,8 +259,9 @@ module irz_gemm_merge_out #(
 
   // next panel base: the smallest column at or beyond this pass's end over the row's B rows,
   // rounded down to 8, reported to the row scan when a pass that is not the row's last ends
-  assign out_col_end = ColEndW'(out_win_q.col_base) +
-      (ColEndW'(acc_half_blocks(Cfg, fp64_i)) >> out_win_q.wlog);
+  assign out_col_end = ColEndW'(out_win_q.col_base) + (ColEndW'(acc_half_blocks(
+      Cfg, fp64_i
+  )) >> out_win_q.wlog);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -292,7 +296,7 @@ module irz_gemm_merge_out #(
   end
 
   assign pass_valid_o = pass_valid_q;
-  assign pass_base_o = pass_base_q;
+  assign pass_base_o  = pass_base_q;
 
   always_comb begin
     feed_in = '0;

@@ -443,7 +443,9 @@ module irz_gemm_merge_walk #(
   always_comb begin
     beyond_col = '0;
     for (int l = 0; l < Lanes; l++) begin
-      if (beyond_pick[l]) beyond_col = r1_index_q[l][BlkDimW-1:0];
+      if (beyond_pick[l]) begin
+        beyond_col = r1_index_q[l][BlkDimW-1:0];
+      end
     end
   end
 
@@ -495,7 +497,9 @@ module irz_gemm_merge_walk #(
   always_comb begin
     bad_lane = '0;
     for (int l = 0; l < Lanes; l++) begin
-      if (bad_pick[l]) bad_lane = IdxPosW'(l);
+      if (bad_pick[l]) begin
+        bad_lane = IdxPosW'(l);
+      end
     end
   end
 
@@ -509,7 +513,9 @@ module irz_gemm_merge_walk #(
   always_comb begin
     r2_pick_lane = '0;
     for (int l = 0; l < Lanes; l++) begin
-      if (r2_pick[l]) r2_pick_lane = IdxPosW'(l);
+      if (r2_pick[l]) begin
+        r2_pick_lane = IdxPosW'(l);
+      end
     end
   end
 

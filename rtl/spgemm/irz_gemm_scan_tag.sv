@@ -164,6 +164,12 @@ module irz_gemm_scan_tag (
   endproperty
   assert property (p_miss_with_look);
 
+  property p_look_with_miss;
+    @(posedge clk_i) disable iff (!rst_ni)
+    look_valid_o && look_ready_i && look_o.miss |-> miss_valid_o && miss_ready_i;
+  endproperty
+  assert property (p_look_with_miss);
+
   property p_fill_credit;
     @(posedge clk_i) disable iff (!rst_ni) 32'(fills_q) <= FillDepth;
   endproperty

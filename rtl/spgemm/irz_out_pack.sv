@@ -2,18 +2,18 @@ module irz_out_pack #(
     parameter int unsigned EntryBytes = 4,
     parameter irz_pkg::irz_region_e Region = irz_pkg::RegionOut0
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  logic                         clear_i,
-    input  logic                         entry_valid_i,
-    output logic                         entry_ready_o,
-    input  irz_pkg::axi_addr_t           entry_addr_i,
-    input  logic [    8*EntryBytes-1:0]  entry_data_i,
-    input  logic                         drain_i,
-    output logic                         drained_o,
-    output logic                         beat_valid_o,
-    input  logic                         beat_ready_i,
-    output irz_pkg::irz_wr_beat_t        beat_o
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  logic                                     clear_i,
+    input  logic                                     entry_valid_i,
+    output logic                                     entry_ready_o,
+    input  irz_pkg::axi_addr_t                       entry_addr_i,
+    input  logic                  [8*EntryBytes-1:0] entry_data_i,
+    input  logic                                     drain_i,
+    output logic                                     drained_o,
+    output logic                                     beat_valid_o,
+    input  logic                                     beat_ready_i,
+    output irz_pkg::irz_wr_beat_t                    beat_o
 );
 
   import irz_pkg::*;
@@ -24,21 +24,21 @@ module irz_out_pack #(
   localparam int unsigned BeatShift = $clog2(BeatBytes);
   localparam int unsigned QueueDepth = 2;
 
-  logic                                 cur_valid_q;
-  logic [AxiAddrW-1:BeatShift]          cur_beat_q;
-  logic [Lanes-1:0][8*EntryBytes-1:0]   cur_data_q;
-  logic [Lanes-1:0]                     cur_lanes_q;
+  logic                                                      cur_valid_q;
+  logic         [    AxiAddrW-1:BeatShift]                   cur_beat_q;
+  logic         [               Lanes-1:0][8*EntryBytes-1:0] cur_data_q;
+  logic         [               Lanes-1:0]                   cur_lanes_q;
 
-  logic [AxiAddrW-1:BeatShift]          entry_beat;
-  logic [LaneW-1:0]                     entry_lane;
-  logic                                 other_beat;
-  logic                                 push_valid;
-  logic                                 push_ready;
-  irz_wr_beat_t                         push_beat;
-  logic                                 take;
-  logic                                 spill;
-  logic                                 drain_now;
-  logic [$clog2(QueueDepth+1)-1:0]      queue_count;
+  logic         [    AxiAddrW-1:BeatShift]                   entry_beat;
+  logic         [               LaneW-1:0]                   entry_lane;
+  logic                                                      other_beat;
+  logic                                                      push_valid;
+  logic                                                      push_ready;
+  irz_wr_beat_t                                              push_beat;
+  logic                                                      take;
+  logic                                                      spill;
+  logic                                                      drain_now;
+  logic         [$clog2(QueueDepth+1)-1:0]                   queue_count;
 
   assign entry_beat = entry_addr_i[AxiAddrW-1:BeatShift];
   assign entry_lane = entry_addr_i[BeatShift-1:EntryShift];
@@ -113,7 +113,9 @@ module irz_out_pack #(
 `ifndef SYNTHESIS
   entry_hold_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-      entry_valid_i && !entry_ready_o |=> entry_valid_i && $stable(entry_addr_i));
+      entry_valid_i && !entry_ready_o |=> entry_valid_i && $stable(
+      entry_addr_i
+  ));
   entry_aligned_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       entry_valid_i |-> entry_addr_i[EntryShift-1:0] == '0);

@@ -74,6 +74,11 @@ module irz_spmm_gather_addr (
   bytes_t                                   final_start_q;
 
   // stage 7
+  // the low bits of the last and final bytes are not used
+  /* verilator lint_off UNUSEDSIGNAL */
+  last_t                                    last_byte        [        4];
+  last_t                                    final_byte       [        4];
+  /* verilator lint_on UNUSEDSIGNAL */
   irz_spmm_gather_plan_t                    plan_q;
   irz_spmm_gather_row_t                     row_q            [        4];
 
@@ -180,22 +185,23 @@ module irz_spmm_gather_addr (
   end
 
   // beats of each row, and whether the final block spans two
+  always_comb begin
+    for (int r = 0; r < 4; r++) begin
+      last_byte[r]  = last_t'(row_addr_q[r][ByteOffW-1:0]) + last_t'(row_bytes_q) - 1'b1;
+      final_byte[r] = last_t'(row_addr_q[r][ByteOffW-1:0]) + last_t'(final_start_q);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (advance) begin
       plan_q.kmask <= carry_q[5].kmask;
       plan_q.col_first <= carry_q[5].col_first;
       plan_q.col_count <= carry_q[5].col_count;
       for (int r = 0; r < 4; r++) begin
-        /* verilator lint_off UNUSEDSIGNAL */
-        last_t last_byte;
-        last_t final_byte;
-        /* verilator lint_on UNUSEDSIGNAL */
-        last_byte  = last_t'(row_addr_q[r][ByteOffW-1:0]) + last_t'(row_bytes_q) - 1'b1;
-        final_byte = last_t'(row_addr_q[r][ByteOffW-1:0]) + last_t'(final_start_q);
         plan_q.offset[r] <= row_addr_q[r][ByteOffW-1:0];
-        plan_q.final_two[r] <= last_byte[LastW-1:ByteOffW] != final_byte[LastW-1:ByteOffW];
+        plan_q.final_two[r] <= last_byte[r][LastW-1:ByteOffW] != final_byte[r][LastW-1:ByteOffW];
         row_q[r].beat <= row_addr_q[r][AxiAddrW-1:ByteOffW];
-        row_q[r].beats <= RowBeatsW'(last_byte[LastW-1:ByteOffW]) + 1'b1;
+        row_q[r].beats <= RowBeatsW'(last_byte[r][LastW-1:ByteOffW]) + 1'b1;
       end
     end
   end

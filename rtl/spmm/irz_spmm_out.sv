@@ -45,8 +45,13 @@ module irz_spmm_out #(
 
   localparam int unsigned RowDepth = 6;
   localparam int unsigned CreditW = $clog2(RowDepth + 1);
-  localparam int unsigned BytesW = 36;
-  localparam int unsigned RowCountW = 31;
+  // n elements of up to 8 bytes, and a carry for the offset in the first beat
+  localparam int unsigned BytesW = DimW + 4;
+  localparam int unsigned RowCountW = BlkDimW + 1;
+  localparam int unsigned OffsetW = $clog2(BeatBytes);
+  localparam int unsigned EndW = OffsetW + 1;
+  localparam int unsigned SliceW = $clog2(Rows);
+  localparam logic [SliceW-1:0] LastSlice = SliceW'(Rows - 1);
   localparam int unsigned SetupCycles = 3;
   localparam int unsigned SetupW = $clog2(SetupCycles + 1);
 
@@ -134,12 +139,12 @@ module irz_spmm_out #(
   logic is_row_end;
   logic [Rows-1:0] rows_in;
   logic [3:0] cols_in;
-  logic [1:0] slice_q;
+  logic [SliceW-1:0] slice_q;
   logic [Rows-1:0] part;
-  logic [6:0] piece_bytes;
-  logic [5:0] offset_q[Rows];
-  logic [5:0] row_offset_q[Rows];
-  logic [6:0] piece_end[Rows];
+  logic [EndW-1:0] piece_bytes;
+  logic [OffsetW-1:0] offset_q[Rows];
+  logic [OffsetW-1:0] row_offset_q[Rows];
+  logic [EndW-1:0] piece_end[Rows];
   logic [Rows-1:0] open_used_q;
   logic [Rows-1:0] push;
   logic [CreditW-1:0] credit_q[Rows];
@@ -155,14 +160,14 @@ module irz_spmm_out #(
   assign cblk_sum = cblk_i.sum;
   assign rows_in = (cblk_i.row == last_row_q) ? row_tail_q : 4'hF;
   assign cols_in = (cblk_i.col == last_col_q) ? col_tail_q : 4'hF;
-  assign piece_bytes = (cblk_i.col == last_col_q) ? (7'(tail_cols_q) << (fp64_i ? 3 : 2)) :
-      (fp64_i ? 7'd32 : 7'd16);
+  assign piece_bytes = (cblk_i.col == last_col_q) ? (EndW'(tail_cols_q) << (fp64_i ? 3 : 2)) :
+      (fp64_i ? EndW'(32) : EndW'(16));
   assign part = is_row_end ? '0 : (fp64_i ? (rows_in & (Rows'(1) << slice_q)) : rows_in);
-  assign last_slice = is_row_end | ~fp64_i | (slice_q == 2'd3);
+  assign last_slice = is_row_end | ~fp64_i | (slice_q == LastSlice);
 
   for (genvar r = 0; r < Rows; r++) begin : g_issue_row
-    assign piece_end[r] = 7'(offset_q[r]) + piece_bytes;
-    assign push[r] = is_row_end ? open_used_q[r] : (part[r] & piece_end[r][6]);
+    assign piece_end[r] = EndW'(offset_q[r]) + piece_bytes;
+    assign push[r] = is_row_end ? open_used_q[r] : (part[r] & piece_end[r][OffsetW]);
     assign credit_ok[r] = ~push[r] | (credit_q[r] < CreditW'(RowDepth));
   end
 
@@ -189,8 +194,8 @@ module irz_spmm_out #(
     end else begin
       if (setup_done) begin
         for (int r = 0; r < Rows; r++) begin
-          offset_q[r] <= base_q[r][5:0];
-          row_offset_q[r] <= base_q[r][5:0];
+          offset_q[r] <= base_q[r][OffsetW-1:0];
+          row_offset_q[r] <= base_q[r][OffsetW-1:0];
         end
       end
       if (fire) begin
@@ -199,14 +204,14 @@ module irz_spmm_out #(
           open_used_q <= '0;
           done_rows_q <= (cblk_i.row == last_row_q);
           for (int r = 0; r < Rows; r++) begin
-            offset_q[r] <= row_offset_q[r] + step_q[5:0];
-            row_offset_q[r] <= row_offset_q[r] + step_q[5:0];
+            offset_q[r] <= row_offset_q[r] + step_q[OffsetW-1:0];
+            row_offset_q[r] <= row_offset_q[r] + step_q[OffsetW-1:0];
           end
         end else begin
           for (int r = 0; r < Rows; r++) begin
             if (part[r]) begin
-              offset_q[r] <= offset_q[r] + (fp64_i ? 6'd32 : 6'd16);
-              open_used_q[r] <= (piece_end[r][5:0] != '0);
+              offset_q[r] <= offset_q[r] + (fp64_i ? OffsetW'(32) : OffsetW'(16));
+              open_used_q[r] <= (piece_end[r][OffsetW-1:0] != '0);
             end
           end
         end
@@ -220,15 +225,15 @@ module irz_spmm_out #(
   // old C
   logic old_busy;
   logic [PieceW-1:0] old_piece[Rows];
-  logic [5:0] old_offset[Rows];
-  logic [6:0] old_end[Rows];
+  logic [OffsetW-1:0] old_offset[Rows];
+  logic [EndW-1:0] old_end[Rows];
 
   for (genvar r = 0; r < Rows; r++) begin : g_old_args
     assign old_offset[r] = offset_q[r];
     assign old_end[r] = piece_end[r];
   end
 
-  irz_spmm_out_old u_old (
+  irz_spmm_out_read_c u_read_c (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .clear_i       (clear),
@@ -255,11 +260,11 @@ module irz_spmm_out #(
 
   // lane inputs, and a tag that follows them
   typedef struct packed {
-    logic                 row_end;
-    logic [Rows-1:0]      part;
-    logic [3:0]           cols;
-    logic [Rows-1:0]      push;
-    logic [Rows-1:0][5:0] offset;
+    logic                         row_end;
+    logic [Rows-1:0]              part;
+    logic [3:0]                   cols;
+    logic [Rows-1:0]              push;
+    logic [Rows-1:0][OffsetW-1:0] offset;
   } token_t;
 
   token_t token;
@@ -305,7 +310,7 @@ module irz_spmm_out #(
     assign out_piece[r] = fp64_i ? res_i[0] : res_i[r];
   end
 
-  logic [5:0] out_offset[Rows];
+  logic [OffsetW-1:0] out_offset[Rows];
   logic pack_busy;
 
   for (genvar r = 0; r < Rows; r++) begin : g_out_offset

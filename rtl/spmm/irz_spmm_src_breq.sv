@@ -37,7 +37,11 @@ module irz_spmm_src_breq #(
   localparam int unsigned BeatDepth = 2 * PassDepth;
   localparam int unsigned IndexW = BlkDimW;
   localparam int unsigned BeatCountW = $clog2(BeatDepth + 1);
-  localparam int unsigned GranuleIdx = GranuleBytes / 4;
+  localparam int unsigned IndexBytes = 4;
+  localparam int unsigned GranuleIdx = GranuleBytes / IndexBytes;
+  localparam int unsigned IndexLsb = $clog2(IndexBytes);
+  localparam int unsigned BeatLsb = $clog2(BeatBytes);
+  localparam int unsigned GranuleLsb = $clog2(GranuleBytes);
   localparam logic [SpmvCtxW-1:0] SpmmCtx = '0;
   localparam int unsigned ColCountW = AccAddrW + 1;
 
@@ -109,9 +113,9 @@ module irz_spmm_src_breq #(
   logic                               idx_req_valid_q;
   irz_spmv_idx_req_t                  idx_req_q;
 
-  assign to_granule = IdxCountW'(GranuleIdx) - IdxCountW'(walk_addr_q[7:2]);
+  assign to_granule = IdxCountW'(GranuleIdx) - IdxCountW'(walk_addr_q[GranuleLsb-1:IndexLsb]);
   assign take = (walk_left_q < BlkIdxW'(to_granule)) ? IdxCountW'(walk_left_q) : to_granule;
-  assign first_pos = walk_addr_q[5:2];
+  assign first_pos = walk_addr_q[BeatLsb-1:IndexLsb];
   assign len = 2'((IdxCountW'(first_pos) + take - IdxCountW'(1)) >> IdxPosW);
   assign pass_end = (walk_left_q == BlkIdxW'(take));
   assign walk_last_pass = (walk_col_left_q <= panel_i);
@@ -176,7 +180,7 @@ module irz_spmm_src_breq #(
     if (issue) begin
       idx_req_q <= '{
           ctx: SpmmCtx,
-          addr: {walk_addr_q[AxiAddrW-1:6], 6'd0},
+          addr: {walk_addr_q[AxiAddrW-1:BeatLsb], BeatLsb'(0)},
           len: len,
           first_pos: first_pos,
           count: take,

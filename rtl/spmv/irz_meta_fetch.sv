@@ -65,46 +65,46 @@ module irz_meta_fetch #(
 
   import irz_pkg::*;
 
-  logic           spmv_start;
-  logic           gemm_cmd;
-  logic           gemm_q;
-  logic           rowptr_busy;
-  logic           colidx_busy;
-  logic           rowptr_err_valid;
-  logic           colidx_err_valid;
-  irz_err_t       rowptr_err;
-  irz_err_t       colidx_err;
+  logic                         spmv_start;
+  logic                         gemm_cmd;
+  logic                         gemm_q;
+  logic                         rowptr_busy;
+  logic                         colidx_busy;
+  logic                         rowptr_err_valid;
+  logic                         colidx_err_valid;
+  irz_err_t                     rowptr_err;
+  irz_err_t                     colidx_err;
 
-  logic           spmv_row_req_valid;
-  irz_rd_req_t    spmv_row_req;
-  logic           spmv_row_rsp_ready;
-  logic           spmv_idx_req_valid;
-  irz_rd_req_t    spmv_idx_req;
-  logic           spmv_idx_rsp_ready;
-  logic           scan_row_req_valid;
-  irz_rd_req_t    scan_row_req;
-  logic           scan_row_rsp_ready;
-  logic           scan_idx_req_valid;
-  irz_rd_req_t    scan_idx_req;
-  logic           scan_idx_rsp_ready;
+  logic                         spmv_row_req_valid;
+  irz_rd_req_t                  spmv_row_req;
+  logic                         spmv_row_rsp_ready;
+  logic                         spmv_idx_req_valid;
+  irz_rd_req_t                  spmv_idx_req;
+  logic                         spmv_idx_rsp_ready;
+  logic                         scan_row_req_valid;
+  irz_rd_req_t                  scan_row_req;
+  logic                         scan_row_rsp_ready;
+  logic                         scan_idx_req_valid;
+  irz_rd_req_t                  scan_idx_req;
+  logic                         scan_idx_rsp_ready;
 
-  logic           scan_idle;
-  logic           scan_err_valid;
-  irz_err_t       scan_err;
-  logic           merge_idle;
-  logic           merge_err_valid;
-  irz_err_t       merge_err;
-  logic           plan_valid;
-  logic           plan_ready;
-  irz_gemm_plan_t plan;
-  logic pass_valid;
-  logic pass_ready;
-  logic [BlkDimW-1:0] pass_base;
+  logic                         scan_idle;
+  logic                         scan_err_valid;
+  irz_err_t                     scan_err;
+  logic                         merge_idle;
+  logic                         merge_err_valid;
+  irz_err_t                     merge_err;
+  logic                         plan_valid;
+  logic                         plan_ready;
+  irz_gemm_plan_t               plan;
+  logic                         pass_valid;
+  logic                         pass_ready;
+  logic           [BlkDimW-1:0] pass_base;
 
   // spmm takes its a rows and indices from the spmv row issue
   assign spmv_start = cmd_start_i &&
                       ((cmd_i.desc.opcode == OpSpmv) || (cmd_i.desc.opcode == OpSpmm));
-  assign gemm_cmd   = (cmd_i.desc.opcode == OpSpgemm) || (cmd_i.desc.opcode == OpSymbolic);
+  assign gemm_cmd = (cmd_i.desc.opcode == OpSpgemm) || (cmd_i.desc.opcode == OpSymbolic);
 
   // route the a metadata channels by the command latched at its start, when nothing is in flight,
   // and close the b channels outside spgemm and symbolic

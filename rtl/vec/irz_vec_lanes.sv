@@ -185,18 +185,23 @@ module irz_vec_lanes (
   logic [31:0] int_prod_q[Lanes32];
   logic [31:0] int_sum_q[IntTail][Lanes32];
 
+  logic [7:0] int_x[Lanes32];
   logic [Lat64-1:0] int_pipe;
 
   assign int_pipe = int8 ? {beat_pipe_q[Lat64-2:0], beat_valid_i} : '0;
 
+  always_comb begin
+    for (int i = 0; i < Lanes32; i++) begin
+      int_x[i] = x_i[128*sub_i+8*i+:8];
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < Lanes32; i++) begin
-      logic [7:0] x8;
-      x8 = x_i[128*sub_i+8*i+:8];
       if (int_pipe[0]) begin
-        int_low_q[i]  <= alpha_i[15:0] * x8;
-        int_high_q[i] <= 16'(alpha_i[31:16] * x8);
-        int_sign_q[i] <= x8[7] ? {alpha_i[23:0], 8'd0} : 32'd0;
+        int_low_q[i]  <= alpha_i[15:0] * int_x[i];
+        int_high_q[i] <= 16'(alpha_i[31:16] * int_x[i]);
+        int_sign_q[i] <= int_x[i][7] ? {alpha_i[23:0], 8'd0} : 32'd0;
       end
       if (int_pipe[1]) begin
         int_prod_q[i] <= 32'(int_low_q[i]) + {int_high_q[i], 16'd0} - int_sign_q[i];

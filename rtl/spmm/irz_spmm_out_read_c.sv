@@ -1,8 +1,9 @@
-module irz_spmm_out_old #(
+module irz_spmm_out_read_c #(
     localparam int unsigned Rows = 4,
     localparam int unsigned PieceW = 256,
-    localparam int unsigned BytesW = 36,
-    localparam int unsigned RowCountW = 31
+    localparam int unsigned BytesW = irz_pkg::DimW + 4,
+    localparam int unsigned RowCountW = irz_pkg::BlkDimW + 1,
+    localparam int unsigned OffsetW = $clog2(irz_pkg::BeatBytes)
 ) (
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
@@ -26,8 +27,8 @@ module irz_spmm_out_old #(
     // verilator lint_on UNUSEDSIGNAL
     // old piece of each row for the block being issued
     input  logic                 [     Rows-1:0] need_i,
-    input  logic                 [          5:0] offset_i      [Rows],
-    input  logic                 [          6:0] end_i         [Rows],
+    input  logic                 [  OffsetW-1:0] offset_i      [Rows],
+    input  logic                 [    OffsetW:0] end_i         [Rows],
     output logic                 [     Rows-1:0] ready_o,
     input  logic                                 take_i,
     input  logic                                 row_end_i,
@@ -41,7 +42,10 @@ module irz_spmm_out_old #(
   localparam int unsigned OrderDepth = 32;
   localparam int unsigned OrderCountW = $clog2(OrderDepth + 1);
   localparam int unsigned RowW = $clog2(Rows);
-  localparam int unsigned BeatAddrW = AxiAddrW - 6;
+  localparam int unsigned BeatAddrW = AxiAddrW - OffsetW;
+  localparam int unsigned GranuleBeatW = $clog2(GranuleBytes / BeatBytes);
+  localparam int unsigned BurstW = $clog2(MaxBurstBeats + 1);
+  localparam logic [OffsetW:0] OneBeat = (OffsetW + 1)'(BeatBytes);
   localparam int unsigned RemW = BytesW - 5;
 
   typedef enum logic [1:0] {
@@ -56,8 +60,9 @@ module irz_spmm_out_old #(
   logic [BeatAddrW-1:0] beat_q[Rows];
   logic [RemW-1:0] remain_q[Rows];
   logic [RowCountW-1:0] rows_left_q[Rows];
+  logic [BytesW-1:0] span[Rows];
   logic [FillW-1:0] reserved_q[Rows];
-  logic [2:0] burst[Rows];
+  logic [BurstW-1:0] burst[Rows];
   logic [Rows-1:0] want;
   logic [Rows-1:0] grant;
   logic [RowW-1:0] grant_idx;
@@ -69,12 +74,15 @@ module irz_spmm_out_old #(
   assign req_free = ~rd_req_valid_o | rd_req_ready_i;
 
   for (genvar w = 0; w < Rows; w++) begin : g_want
-    logic [2:0] to_granule;
+    logic [BurstW-1:0] to_granule;
 
     // up to four beats, never past the granule or the end of the element row
-    assign to_granule = 3'd4 - {1'b0, beat_q[w][1:0]};
-    assign burst[w] = (remain_q[w] < RemW'(to_granule)) ? 3'(remain_q[w]) : to_granule;
+    assign to_granule = BurstW'(MaxBurstBeats) - BurstW'(beat_q[w][GranuleBeatW-1:0]);
+    assign burst[w] = (remain_q[w] < RemW'(to_granule)) ? BurstW'(remain_q[w]) : to_granule;
     assign want[w] = (walk_q[w] == WalkRun) & ((32'(reserved_q[w]) + 32'(burst[w])) <= Depth);
+
+    // row span from its first beat, rounded up to whole beats
+    assign span[w] = BytesW'(row_base_q[w][OffsetW-1:0]) + bytes_i + BytesW'(BeatBytes - 1);
   end
 
   irz_rr_arb #(
@@ -113,10 +121,8 @@ module irz_spmm_out_old #(
       for (int w = 0; w < Rows; w++) begin
         case (walk_q[w])
           WalkLoad: begin
-            logic [BytesW-1:0] span;
-            span = BytesW'(row_base_q[w][5:0]) + bytes_i + BytesW'(63);
-            beat_q[w]   <= row_base_q[w][AxiAddrW-1:6];
-            remain_q[w] <= RemW'(span >> 6);
+            beat_q[w]   <= row_base_q[w][AxiAddrW-1:OffsetW];
+            remain_q[w] <= RemW'(span[w] >> OffsetW);
             walk_q[w]   <= WalkRun;
           end
           WalkRun: begin
@@ -163,7 +169,10 @@ module irz_spmm_out_old #(
       rd_req_valid_o <= 1'b0;
     end else if (issue) begin
       rd_req_valid_o <= 1'b1;
-      rd_req_o <= '{addr: {beat_q[grant_idx], 6'd0}, len: 2'(burst[grant_idx] - 3'd1)};
+      rd_req_o <= '{
+          addr: {beat_q[grant_idx], OffsetW'(0)},
+          len: 2'(burst[grant_idx] - BurstW'(1))
+      };
     end else if (rd_req_ready_i) begin
       rd_req_valid_o <= 1'b0;
     end
@@ -233,7 +242,7 @@ module irz_spmm_out_old #(
     axi_data_t low;
     logic [2*AxiDataW-1:0] pair;
 
-    assign straddle[w] = end_i[w] > 7'd64;
+    assign straddle[w] = end_i[w] > OneBeat;
     assign preload[w] = need_i[w] & ~held_q[w] & straddle[w] & head_valid[w];
     assign ready_o[w] = ~need_i[w] |
         (held_q[w] ? (~straddle[w] | head_valid[w]) : (~straddle[w] & head_valid[w]));
@@ -256,7 +265,7 @@ module irz_spmm_out_old #(
         if (preload[w]) begin
           held_q[w] <= 1'b1;
         end else if (take_i && need_i[w]) begin
-          held_q[w] <= (end_i[w][5:0] != '0);
+          held_q[w] <= (end_i[w][OffsetW-1:0] != '0);
         end
       end
     end
