@@ -28,6 +28,7 @@ help:
 	@echo "targets: lint elab test test-unit UNIT=<name> perf coverage mutants model synth TOP=<module> pnr [UNIT=<name>] gate clean"
 
 # each shipped build is linted by its own target, so make runs them side by side
+# every rtl source must also be unchanged by verible's default format
 LINT_JOBS ?= $(shell nproc)
 LINT_TOPS := $(foreach b,$(LINT_BUILDS),$(firstword $(subst :, ,$(b))))
 lint_list = $(lastword $(subst :, ,$(filter $(1):%,$(LINT_BUILDS))))
@@ -43,6 +44,18 @@ lint:
 	    echo "FAIL  lint $$top ($(BUILD)/lint/$$top.log)"; fail=$$((fail + 1)); \
 	  fi; \
 	done; \
+	if ! command -v verible-verilog-format > /dev/null; then \
+	  echo "FAIL  lint format (verible-verilog-format not found)"; fail=$$((fail + 1)); \
+	else \
+	  unformatted=$$(for file in $$(find rtl -name '*.sv' | sort); do \
+	    verible-verilog-format --verify $$file > /dev/null 2>&1 || echo $$file; \
+	  done); \
+	  if [ -z "$$unformatted" ]; then \
+	    echo "PASS  lint format"; pass=$$((pass + 1)); \
+	  else \
+	    echo "FAIL  lint format ("$$unformatted")"; fail=$$((fail + 1)); \
+	  fi; \
+	fi; \
 	echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
 
 lint-one-%:
@@ -187,18 +200,71 @@ else
 	grep -E "^ +[0-9]+ +[0-9.E+]+ +cells$$|Chip area" $(SYNTH_DIR)/reports/asap7/$(TOP)/base/synth_stat.txt | tail -2
 endif
 
-# layout of each unit at the reduced configuration, one after another; slang takes the struct
-# parameter Cfg from the top-level override, and a unit without Cfg ignores it
-PNR_UNITS := bcache_tags rd_engine_port fma_fp32 fma_fp64 mac_int8 meta_fetch accum gemm_feed \
-             cmd_proc wr_engine out_asm spmm_src spmm_gather spmv_path convert vec_unit
+# layout of the top at the reduced configuration, piece by piece, one after another; a piece is a
+# module named without its irz_ prefix, and PNR_TOP_<piece> names the module of a piece that is a
+# common cell; slang takes the struct parameter Cfg from the top-level override, and a module
+# without Cfg ignores it
+PNR_UNITS := bcache_fill bcache_deliver bcache_tags bcache_data \
+             rd_engine_port rd_engine_client \
+             mac_int8 fma_fp32 fma_fp64 block_issue \
+             spmv_scale spmv_ywrite spmm_out_read_c spmm_out_pack \
+             gemm_merge_load gemm_scan_win gemm_scan_req gemm_scan_tag gemm_merge_out gemm_scan_walk \
+             gemm_scan_idx meta_colidx gemm_merge_walk meta_rowptr gemm_merge_core gemm_scan_bfetch \
+             spmv_dispatch spmv_unit_idx_req spmv_stage spmv_unit_ctx spmv_gather_bank spmv_unit_sum \
+             spmv_gather_group spmv_idx_buf spmv_unit_issue \
+             wr_engine_ingress wr_engine_port \
+             accum_unit accum_drain accum_ram \
+             convert_csr_req convert_bcsr_rdch convert_bcsr_merge convert_csr_pack convert_bcsr_lane \
+             convert_bcsr_rowptr convert_bcsr_vpack \
+             vec_fetch vec_dot \
+             gemm_feed_abuf gemm_feed_load gemm_feed_member gemm_feed_dispatch \
+             spmm_gather_issue spmm_gather_addr spmm_gather_pack \
+             cmd_queue cmd_apb cmd_record cmd_seq cmd_check \
+             spmm_src out_asm
 PNR_CORES ?= 3
-pnr_list = $(firstword $(wildcard rtl/*/irz_$(1).f) $(shell grep -l -x -F '$(wildcard rtl/*/irz_$(1).sv)' rtl/*/*.f))
+pnr_top = $(or $(PNR_TOP_$(1)),irz_$(1))
+pnr_list = $(firstword $(wildcard rtl/*/$(call pnr_top,$(1)).f) \
+             $(shell grep -l -x -F '$(wildcard rtl/*/$(call pnr_top,$(1)).sv)' rtl/common.f rtl/*/*.f))
 pnr_flow = $(MAKE) -C $(FLOW_HOME) WORK_HOME=$(abspath $(BUILD)/pnr-$(1)) DESIGN_CONFIG=$(abspath syn/config.mk) \
-           IRZ_ROOT=$(CURDIR) IRZ_TOP=irz_$(1) NUM_CORES=$(PNR_CORES) $(PNR_MEMORY_$(1)) \
-           VERILOG_TOP_PARAMS="Cfg irz_pkg::IrzTestCfg"
+           IRZ_ROOT=$(CURDIR) IRZ_TOP=$(call pnr_top,$(1)) NUM_CORES=$(PNR_CORES) $(PNR_FLOW_$(1)) \
+           VERILOG_TOP_PARAMS="Cfg irz_pkg::IrzTestCfg $(PNR_PARAMS_$(1))"
+
+# parameters that the parent sets to other than the default at IrzTestCfg
+PNR_PARAMS_spmv_scale := TagW 37
+PNR_PARAMS_spmm_out_pack := RowDepth 6
+PNR_PARAMS_spmv_gather_group := GroupSets 4
+PNR_PARAMS_convert_csr_pack := InBytes 32 Region irz_pkg::RegionOut2
+
+# flop RAMs of 4,096 and 2,048 bits, 32 in the accumulator and 16 in the gather cache
+PNR_TOP_accum_ram := irz_ram_1r1w
+PNR_PARAMS_accum_ram := Width 512 Depth 8
+PNR_TOP_spmv_gather_bank := irz_ram_sp
+PNR_PARAMS_spmv_gather_bank := Width 128 Depth 16
+
 # a four-entry register array of 1,068 or 1,089 bits is over the flow's limit for inferred memories
-PNR_MEMORY_out_asm := SYNTH_MEMORY_MAX_BITS=8192
-PNR_MEMORY_gemm_feed := SYNTH_MEMORY_MAX_BITS=8192
+PNR_FLOW_out_asm := SYNTH_MEMORY_MAX_BITS=8192
+PNR_FLOW_gemm_feed_dispatch := SYNTH_MEMORY_MAX_BITS=8192 $(PNR_PINS)
+
+# a piece laid out alone brings every bit of its ports out as a pin; these pieces place their pins
+# one track apart instead of two, and the widest of them also get a larger die, which is kept as
+# small as the pins allow because detailed routing takes memory by die area
+PNR_PINS := PLACE_PINS_ARGS="-min_distance 1 -min_distance_in_tracks"
+PNR_FLOW_bcache_fill := $(PNR_PINS) CORE_UTILIZATION=12
+PNR_FLOW_rd_engine_client := $(PNR_PINS) CORE_UTILIZATION=12
+PNR_FLOW_block_issue := $(PNR_PINS) CORE_UTILIZATION=12
+PNR_FLOW_wr_engine_ingress := $(PNR_PINS) CORE_UTILIZATION=15
+PNR_FLOW_cmd_seq := $(PNR_PINS) CORE_UTILIZATION=15
+PNR_FLOW_accum_unit := $(PNR_PINS) CORE_UTILIZATION=15
+PNR_FLOW_convert_bcsr_rdch := $(PNR_PINS)
+PNR_FLOW_cmd_apb := $(PNR_PINS)
+PNR_FLOW_gemm_scan_win := $(PNR_PINS)
+PNR_FLOW_spmv_scale := $(PNR_PINS)
+PNR_FLOW_gemm_merge_load := $(PNR_PINS)
+PNR_FLOW_spmv_unit_idx_req := $(PNR_PINS)
+PNR_FLOW_spmv_unit_ctx := $(PNR_PINS)
+PNR_FLOW_gemm_scan_req := $(PNR_PINS)
+PNR_FLOW_meta_colidx := $(PNR_PINS)
+PNR_FLOW_spmv_dispatch := $(PNR_PINS)
 
 pnr:
 	@[ -n "$(FLOW_HOME)" ] || { echo "FLOW_HOME is not set"; exit 1; }
@@ -208,7 +274,7 @@ pnr:
 	@$(PYTHON) syn/pnr_table.py $(addprefix $(BUILD)/pnr-,$(or $(UNIT),$(PNR_UNITS)))
 
 pnr-one-%:
-	@[ -n "$(call pnr_list,$*)" ] || { echo "no file list holds irz_$*"; exit 1; }
+	@[ -n "$(call pnr_list,$*)" ] || { echo "no file list holds $(call pnr_top,$*)"; exit 1; }
 	@rm -rf $(BUILD)/pnr-$*; mkdir -p $(BUILD)/pnr-$*
 	@files="$$($(PYTHON) dv/run_tests.py --list-files rtl/common.f $(call pnr_list,$*))"; \
 	$(call pnr_flow,$*) IRZ_VERILOG_FILES="$$files" > $(BUILD)/pnr-$*/flow.log 2>&1 && \
