@@ -427,6 +427,11 @@ class Stream:
     def wait(self, q):
         records = len(self.case.records.get(q, []))
         if records > self.waited[q]:
+            # enable a paused queue before waiting on it, because the model settles without timing
+            # and may count descriptors that the engine had not dispatched before the disable
+            if q in self.paused:
+                self.case.enable(q)
+                self.paused.discard(q)
             self.case.wait_records(q)
             self.waited[q] = records
 
