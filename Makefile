@@ -22,7 +22,7 @@ LINT_BUILDS := $(foreach c,$(COMMON_CELLS),$(c):-) \
                $(if $(TOP_LIST),irz_spgemm_top:$(TOP_LIST))
 ELAB_BUILDS := $(if $(TOP_LIST),irz_spgemm_top:$(TOP_LIST),$(LINT_BUILDS))
 
-.PHONY: help lint elab test test-unit perf coverage mutants model synth pnr gate gate-reset gate-test clean
+.PHONY: help lint elab test test-unit perf coverage mutants model synth pnr gate gate-cells gate-reset gate-test clean
 
 help:
 	@echo "targets: lint elab test test-unit UNIT=<name> perf coverage mutants model synth TOP=<module> pnr [UNIT=<name>] gate clean"
@@ -285,12 +285,15 @@ pnr-one-%:
 # because its four block units map to about 5.4 million cells, and the netlist names its black box
 # irz_gate_array, the module that unpacks its flat ports
 # dv/gate/synth.sh synthesizes the top in parts, GATE_SYNTH_JOBS at a time, because one yosys run
-# maps its modules one after another and the parts take more than 6,000 s of cpu time together
+# maps its modules one after another and the parts take about 8,700 s of cpu time together
+# both simulators read the netlist with every cell replaced by its liberty function (gates.v),
+# which takes half the memory of one module per cell in icarus
 GATE_DIR = $(abspath $(BUILD)/pnr-gate)
-GATE_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_LIBS = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_TT_nldm_2*.lib*)
 GATE_MACROS = $(wildcard dv/unit/common_macros/fake*.sv)
 GATE_TEST ?= spmv_hand_fp32_4x4
-GATE_JOBS ?= 3
+GATE_JOBS ?= 1
+GATE_MEMORY ?= 7340032
 
 gate:
 	@[ -n "$(FLOW_HOME)" ] || { echo "FLOW_HOME is not set"; exit 1; }
@@ -303,26 +306,44 @@ gate:
 	  -e 's/^\( *\)irz_block_array /\1irz_gate_array /' $(GATE_DIR)/synth.v > $(GATE_DIR)/netlist.v
 	@$(MAKE) -s -k gate-reset gate-test
 
-# icarus reads the block array as the word-level verilog that yosys writes from its rtl
+gate-cells:
+	@[ -n "$(FLOW_HOME)" ] || { echo "FLOW_HOME is not set"; exit 1; }
+	@[ -s $(GATE_DIR)/netlist.v ] || { echo "no gate netlist $(GATE_DIR)/netlist.v"; exit 1; }
+	@if [ ! $(GATE_DIR)/gates.v -nt $(GATE_DIR)/netlist.v ] || [ dv/gate/cells.py -nt $(GATE_DIR)/gates.v ]; then \
+	  $(PYTHON) dv/gate/cells.py $(GATE_DIR)/netlist.v $(GATE_DIR)/gates.v $(GATE_LIBS) > $(GATE_DIR)/cells.log 2>&1 || \
+	    { rm -f $(GATE_DIR)/gates.v; cat $(GATE_DIR)/cells.log; exit 1; }; \
+	fi
+
+# icarus reads the block array as the word-level verilog that yosys writes from its rtl; every
+# simulator step runs under GATE_MEMORY kB of virtual memory, so a netlist too large fails
 gate-reset:
+	@$(MAKE) -s gate-cells || { echo "FAIL  gate reset (no gate netlist)"; exit 1; }
 	@files="$$($(PYTHON) dv/run_tests.py --list-files rtl/common.f rtl/arith/irz_block_array.f) dv/gate/irz_gate_array.sv"; \
 	yosys -q -l $(GATE_DIR)/array.log -p "$(ELAB_READ) $$files --top irz_gate_array; proc; opt_clean; bwmuxmap; \
 	  write_verilog -noattr $(GATE_DIR)/array.v" > /dev/null 2>&1 || { echo "FAIL  gate reset ($(GATE_DIR)/array.log)"; exit 1; }
-	@iverilog -g2012 -o $(GATE_DIR)/reset.vvp -s irz_gate_reset_tb $(GATE_DIR)/netlist.v $(GATE_DIR)/array.v \
-	  $(wildcard $(GATE_CELLS)/*RVT*.v) $(GATE_CELLS)/empty.v $(GATE_MACROS) dv/gate/irz_gate_reset_tb.v \
-	  > $(GATE_DIR)/reset.log 2>&1 && vvp -n $(GATE_DIR)/reset.vvp >> $(GATE_DIR)/reset.log 2>&1; \
+	@ulimit -v $(GATE_MEMORY); \
+	iverilog -g2012 -o $(GATE_DIR)/reset.vvp -s irz_gate_reset_tb $(GATE_DIR)/gates.v $(GATE_DIR)/array.v \
+	  $(GATE_MACROS) dv/gate/irz_gate_reset_tb.v > $(GATE_DIR)/reset.log 2>&1 && \
+	vvp -n $(GATE_DIR)/reset.vvp >> $(GATE_DIR)/reset.log 2>&1; \
 	if grep -qx PASS $(GATE_DIR)/reset.log && ! grep -q FAIL $(GATE_DIR)/reset.log; then echo "PASS  gate reset"; \
 	else echo "FAIL  gate reset ($(GATE_DIR)/reset.log)"; exit 1; fi
 
-# verilator takes the rtl of the block array as it is and the flow's flop models without udp tables
+# verilator builds every synthesized part as a hierarchical block of its own and takes the rtl of
+# the block array as it is; GATE_JOBS parts are built at once (1), because the largest needs about
+# 7 GB on its own
 gate-test:
+	@$(MAKE) -s gate-cells || { echo "FAIL  gate test $(GATE_TEST) (no gate netlist)"; exit 1; }
 	@line="$$(grep -E '^$(GATE_TEST)( |$$)' dv/tests/top_tests.txt)"; [ -n "$$line" ] || { echo "no test $(GATE_TEST)"; exit 1; }; \
+	{ echo '`verilator_config'; \
+	  awk '$$2 != "irz_gate_top" { print "hier_block -module \"" $$2 "\"" }' $(GATE_DIR)/parts.txt | sort -u; \
+	} > $(GATE_DIR)/parts.vlt; \
 	files="$$($(PYTHON) dv/run_tests.py --list-files rtl/common.f rtl/arith/irz_block_array.f dv/gate/files.f)"; \
-	verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-assign unique \
+	ulimit -v $(GATE_MEMORY); \
+	verilator --binary --timing --hierarchical -Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-assign unique \
+	  --preproc-token-limit 1000000 \
 	  -j $(GATE_JOBS) --top-module irz_gate_tb --Mdir $(GATE_DIR)/obj -o irz_gate_tb \
 	  -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 --output-split 20000 \
-	  $(GATE_DIR)/netlist.v $(filter-out %SEQ_RVT_TT_220101.v,$(wildcard $(GATE_CELLS)/*RVT*.v)) \
-	  $(GATE_CELLS)/dff.v $(GATE_CELLS)/empty.v dv/gate/irz_gate_flops.v $(GATE_MACROS) $$files \
+	  $(GATE_DIR)/parts.vlt $(GATE_DIR)/gates.v $(GATE_MACROS) $$files \
 	  > $(GATE_DIR)/test_build.log 2>&1 || { echo "FAIL  gate test build ($(GATE_DIR)/test_build.log)"; exit 1; }; \
 	$(GATE_DIR)/obj/irz_gate_tb +verilator+rand+reset+2 $${line#* } > $(GATE_DIR)/test.log 2>&1; \
 	if [ "$$(grep -v '^- \|^$$' $(GATE_DIR)/test.log | tail -1)" = PASS ]; then echo "PASS  gate test $(GATE_TEST)"; \

@@ -1,6 +1,6 @@
 #!/bin/bash
 # usage: dv/gate/synth.sh <work dir> <netlist> <verilog files>
-# GATE_SYNTH_JOBS runs at once (3), each stopped after GATE_SYNTH_SECONDS (3600)
+# GATE_SYNTH_JOBS runs at once (3), each stopped after GATE_SYNTH_SECONDS (7200)
 set -e -o pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 work=$1
@@ -9,7 +9,7 @@ shift 2
 export IRZ_FILES="$*" IRZ_WORK=$work IRZ_ROOT=$root
 export TMPDIR=/tmp TERM=${TERM:-dumb}
 jobs=${GATE_SYNTH_JOBS:-3}
-export IRZ_SECONDS=${GATE_SYNTH_SECONDS:-3600}
+export IRZ_SECONDS=${GATE_SYNTH_SECONDS:-7200}
 
 # instance under irz_spgemm_top and module name of each part, longest run first; a part
 # instantiates the parts below it as black boxes

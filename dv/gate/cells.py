@@ -1,0 +1,150 @@
+#!/usr/bin/env python3
+"""usage: cells.py <netlist in> <netlist out> <liberty files>"""
+
+import gzip
+import re
+import sys
+
+GROUP = re.compile(r"^\s*(\w+)\s*\(([^)]*)\)\s*\{")
+ATTRIBUTE = re.compile(r'^\s*(\w+)\s*:\s*"?([^";]*)"?\s*;')
+INSTANCE = re.compile(r"^\s*(\S+)\s+(\S+)\s*\(\s*$")
+CONNECTION = re.compile(r"^\s*\.(\w+)\((.*)\),?\s*$")
+NAME = re.compile(r"[A-Za-z_]\w*")
+
+
+def read_cells(path):
+    opener = gzip.open if path.endswith(".gz") else open
+    cells = {}
+    stack = []
+    cell = pin = flop = None
+    with opener(path, "rt") as lines:
+        for line in lines:
+            match = GROUP.match(line)
+            if match:
+                kind, name = match.group(1), match.group(2).strip().strip('"')
+                stack.append(kind)
+                if kind == "cell" and len(stack) == 2:
+                    cell = {"pins": {}, "ff": None, "skip": False}
+                    cells.setdefault(name, cell)
+                elif cell and len(stack) == 3 and kind == "pin":
+                    pin = cell["pins"].setdefault(name, {})
+                elif cell and len(stack) == 3 and kind == "ff":
+                    flop = {"vars": [part.strip() for part in name.split(",")]}
+                    cell["ff"] = flop
+                elif cell and len(stack) == 3 and kind in ("latch", "statetable"):
+                    cell["skip"] = True
+                if line.rstrip().endswith("}"):
+                    stack.pop()
+                continue
+            if line.strip().startswith("}"):
+                if stack and stack.pop() in ("pin", "ff"):
+                    pin = flop = None
+                continue
+            match = ATTRIBUTE.match(line)
+            if not match or len(stack) != 3:
+                continue
+            key, value = match.group(1), match.group(2).strip()
+            if pin is not None and key in ("direction", "function"):
+                pin[key] = value
+            elif flop is not None:
+                flop[key] = value
+    usable = {}
+    for name, cell in cells.items():
+        outputs = [pin for pin in cell["pins"].values() if pin.get("direction") == "output"]
+        if outputs and not cell["skip"] and all("function" in pin for pin in outputs):
+            usable[name] = cell
+    return usable
+
+
+def expression(function, nets):
+    text = function.strip()
+    if text in ("0", "1"):
+        return "1'b" + text
+    text = text.replace("!", "~").replace("*", "&").replace("+", "|")
+    return NAME.sub(lambda match: nets.get(match.group(0), "1'bx"), text)
+
+
+def event(condition, nets):
+    condition = condition.strip()
+    if condition.startswith("!"):
+        return "negedge " + nets[condition[1:].strip()]
+    return "posedge " + nets[condition]
+
+
+def flop_lines(instance, flop, nets):
+    state = "\\" + instance.lstrip("\\") + ".state "
+    next_state = expression(flop["next_state"], nets)
+    true, inverse = flop["vars"]
+    outputs = {true: state, inverse: f"~{state}"}
+    events = [event(flop["clocked_on"], nets)]
+    controls = [key for key in ("clear", "preset") if key in flop]
+    if not controls:
+        return [f"  reg {state};", f"  always @({events[0]}) {state} <= {next_state};"], outputs
+
+    # an unknown clear or preset makes the state unknown, as the kit's own models do
+    both = {"L": "1'b0", "H": "1'b1"}.get(flop.get("clear_preset_var1"), "1'bx")
+    values = {"clear": "1'b0", "preset": "1'b1"}
+    events += [event(flop[key], nets) for key in controls]
+    selects = [expression(flop[key], nets) for key in controls]
+    lines = [f"  reg {state};", f"  always @({' or '.join(events)})"]
+    if len(controls) == 1:
+        lines.append(f"    case ({selects[0]})")
+        lines.append(f"      1'b0: {state} <= {next_state};")
+        lines.append(f"      1'b1: {state} <= {values[controls[0]]};")
+    else:
+        lines.append(f"    case ({{{selects[0]}, {selects[1]}}})")
+        lines.append(f"      2'b00: {state} <= {next_state};")
+        lines.append(f"      2'b10: {state} <= {values[controls[0]]};")
+        lines.append(f"      2'b01: {state} <= {values[controls[1]]};")
+        lines.append(f"      2'b11: {state} <= {both};")
+    lines.append(f"      default: {state} <= 1'bx;")
+    lines.append("    endcase")
+    return lines, outputs
+
+
+def replace(cell, instance, nets):
+    lines = []
+    states = {}
+    if cell["ff"]:
+        lines, states = flop_lines(instance, cell["ff"], nets)
+    for name, pin in cell["pins"].items():
+        if pin.get("direction") != "output" or name not in nets:
+            continue
+        function = pin["function"].strip()
+        value = states.get(function) or expression(function, {**nets, **states})
+        lines.append(f"  assign {nets[name]} = {value};")
+    return lines
+
+
+def main():
+    source, target, libraries = sys.argv[1], sys.argv[2], sys.argv[3:]
+    cells = {}
+    for library in libraries:
+        for name, cell in read_cells(library).items():
+            cells.setdefault(name, cell)
+
+    replaced = 0
+    with open(source) as lines, open(target, "w") as output:
+        for line in lines:
+            # macros, black boxes and cells without a function pass through, so that a cell
+            # without a model stops the simulator build
+            match = INSTANCE.match(line)
+            if not match or match.group(1) not in cells:
+                output.write(line)
+                continue
+            nets = {}
+            for line in lines:
+                if line.strip() == ");":
+                    break
+                connection = CONNECTION.match(line)
+                if not connection:
+                    sys.exit(f"cannot read connection {line.strip()} of {match.group(2)}")
+                if connection.group(2).strip():
+                    nets[connection.group(1)] = connection.group(2).strip() + " "
+            output.write("\n".join(replace(cells[match.group(1)], match.group(2), nets)) + "\n")
+            replaced += 1
+    print(f"{replaced} cells replaced by their liberty functions in {target}")
+
+
+if __name__ == "__main__":
+    main()
