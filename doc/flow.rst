@@ -2,7 +2,7 @@ Build and check flow
 ====================
 
 Every check of the block is started from the Makefile at the repository root and writes only
-under ``build/``. The tools are Verilator 5, slang, Yosys with its built-in slang frontend,
+under ``build/``. The tools are Verilator 5, slang, Verible, Yosys with its built-in slang frontend,
 SymbiYosys and eqy with the bitwuzla and ABC engines, ccache, Python 3 with the standard library,
 GNU coreutils ``shuf``, rumur and the OpenROAD flow scripts with the ASAP7 PDK (``$FLOW_HOME``).
 Continuous integration runs ``make lint elab test coverage mutants formal`` through ``.ci/run``.
@@ -14,7 +14,8 @@ Continuous integration runs ``make lint elab test coverage mutants formal`` thro
      - Checks
      - Output
    * - ``lint``
-     - Verilator ``-Wall --lint-only`` and slang ``-Wextra -Werror`` on each shipped build
+     - Verilator ``-Wall --lint-only`` and slang ``-Wextra -Werror`` on each shipped build, and the
+       Verible format of every RTL file
      - ``build/lint/<top>.log``
    * - ``elab``
      - Yosys reads the design and finds no latch, combinational loop, undriven or multiply driven net
@@ -70,6 +71,12 @@ Lint
 Verilator runs with ``-Wall`` and the waiver file ``rtl/lint/verilator.vlt``. Slang runs with the
 arguments in ``rtl/lint/slang.args``. Every waiver in either file is preceded by a comment that gives
 its reason. A build passes when neither tool reports a warning.
+
+Every ``.sv`` file under ``rtl/`` must be left unchanged by ``verible-verilog-format`` with its
+default settings. The check runs the formatter with ``--verify`` on each file and reports on one
+more line, ``lint format``, which names the files that would change. The line fails when the
+formatter is missing. ``.ci/run`` installs it from the ``verible`` Python package when it is not on
+the path.
 
 Elaboration
 -----------
@@ -487,11 +494,11 @@ macros included.
      - 417,737
      - 77,433
      - +1,051.5
-   * - irz_spmm_out with its 40 lanes, before the lanes moved into irz_scale
-     - ``make synth TOP=irz_spmm_out``
-     - 1,079,981
-     - 133,700
-     - +433.5
+   * - irz_scale, with its 40 lanes, the SPMM output packer and the old C reader
+     - ``make synth TOP=irz_scale``
+     - 1,135,471
+     - 141,650
+     - +252.0
    * - irz_spmv_unit
      - ``make synth TOP=irz_spmv_unit``
      - 181,358
@@ -499,9 +506,14 @@ macros included.
      - +221.5
    * - irz_spmv_gather
      - ``make synth TOP=irz_spmv_gather``
-     - 821,975
-     - 113,282
-     - -4,071.8
+     - 724,692
+     - 103,006
+     - +174.6
+   * - irz_spmv_dispatch
+     - ``make synth TOP=irz_spmv_dispatch``
+     - 2,116
+     - 216
+     - +394.3
    * - irz_spmm_src
      - ``make synth TOP=irz_spmm_src``
      - 28,535
@@ -569,70 +581,581 @@ cells and 164,500 um2. At the array level the worst path runs from the pending m
 stage (``members_q``) through the choice of the next slot and the group buffer read multiplexer to
 ``prod_i`` of the unit, whose model requires that input 1,518.8 ps before the clock edge.
 
-The units above, with four block units and the array level, sum to about 9,947,100 cells and
-1,500,400 um2, without the SpMV rows. The SpMV path as a whole has no figure. Its gather cache
-misses the clock, because its directory writes and its read and fill events each drive all 128 set
-modules from one flop (up to 616 pins on one inverter), which synthesis without placement does not
-buffer. The gather took 37.5 minutes, each of its sets mapped as a module of its own. The run of the
-shared scaling stage (``irz_scale``) was stopped after 19 minutes with 10 of its 40 FMA cores
-mapped.
+In the gather cache of the SpMV path the worst path runs from a read response valid through the
+read arbitration to ``rd_grant_o``. Each of its eight groups keeps a registered copy of the directory
+events that fall in it, so that no flop drives all 128 sets, because such a net is not buffered
+before placement. The first run with those copies missed by 73.9 ps on a path from the clear through
+the fill bank write enable into the read arbitration, which now takes the fill from the response
+valids alone.
+
+The units above, with four SpMV units, four block units and the array level, sum to about
+11,455,000 cells and 1,833,000 um2. The SpMV path is taken by its modules, and its own logic (two
+round-robin arbiters and the connections) has no run of its own.
 
 Layout
 ------
 
-``make pnr`` lays out the units of ``irz_spgemm_top`` one after another with the stock OpenROAD
-flow on ASAP7, from ``syn/config.mk`` and ``syn/constraint.sdc``, the same files that ``make synth``
-uses. ``make pnr UNIT=<name>`` lays out one unit. The top is laid out unit by unit at the reduced
-configuration ``IrzTestCfg``, because the full design maps to about 9.9 million cells and the flow
-places and routes about 30,000 cells an hour, with 60,000 cells taking 18 GB. A
-unit that is still above 40,000 cells at ``IrzTestCfg`` is laid out by its submodules.
+``make pnr`` lays out ``irz_spgemm_top`` at the reduced configuration ``IrzTestCfg`` with the stock
+OpenROAD flow on ASAP7, from ``syn/config.mk`` and ``syn/constraint.sdc``, the same files that
+``make synth`` uses. The full design maps to about 11.5 million cells, and the flow places and routes
+about 14,000 cells an hour on four cores. The tag array of the B cache (30,268 cells after layout)
+took 2 h 12 min, of which global routing took 28 min and detailed routing 1 h 32 min with a peak of
+9.6 GB. A unit of the top that is above about 40,000 cells at ``IrzTestCfg`` is therefore laid out
+by its submodules, and ``make pnr`` runs the pieces of ``PNR_UNITS`` one after another.
+``make pnr UNIT=<piece>`` lays out one piece.
 
-The flow sets ``Cfg`` of the unit to ``IrzTestCfg`` through its top-level parameter override
-(``VERILOG_TOP_PARAMS``), which slang takes for a struct parameter. The lanes of the block unit have
-no configuration and ignore the override. The RAM wrappers map to the same macros as in
+A piece is named by its module without the ``irz_`` prefix. The flow sets ``Cfg`` of the piece to
+``IrzTestCfg`` through its top-level parameter override (``VERILOG_TOP_PARAMS``), which slang takes
+for a struct parameter, and a module without ``Cfg`` ignores it. ``PNR_PARAMS_<piece>`` adds the
+parameters that the parent sets to other values than the defaults, and ``PNR_TOP_<piece>`` names the
+module of a piece that is a common cell. The RAM wrappers map to the same macros as in
 ``make synth``. The flow floorplans at 40% core utilization with a placement density of 0.60 and
 a halo of 2 um around each macro. It repairs setup and hold at both corners after clock tree
 synthesis and again after global routing.
 
+A piece laid out alone brings every bit of its ports out as a pin, and the pin placer keeps two
+tracks between pins by default. For the pieces whose pins the die edge at 40% cannot hold,
+``PNR_FLOW_<piece>`` places the pins one track apart, and the six widest pieces also get a core
+utilization of 12% or 15%. A lower utilization is avoided, because detailed routing takes memory by
+die area. The fill stage of the B cache (684 um2 of cells, 4,531 pins) held 9.7 GB in detailed
+routing at 3%. ``PNR_FLOW_<piece>`` also holds other flow settings of one piece.
+
 After the flow ends, ``syn/pnr_report.tcl`` loads the final database with the extracted parasitics
-and writes ``build/pnr-<name>/pnr.rpt``. ``syn/pnr_table.py`` then prints one row per unit from that
-report and from the last iteration of the detailed router. A unit meets the layout checks when
+and writes ``build/pnr-<piece>/pnr.rpt``. ``syn/pnr_table.py`` then prints one row per piece from
+that report and from the last iteration of the detailed router. A piece meets the layout checks when
 every signal net has a wire, the router leaves no DRC violation and neither setup nor hold slack is
-negative at WC or BC. A missing report, a missing figure or a line that cannot be parsed fails the
-target, as does a unit that misses a check.
+negative at WC or BC. A missing report, a missing figure, a figure given twice, a slack of OpenSTA's
+infinity (a corner without constrained paths) or a line that cannot be parsed fails the target, as
+does a piece that misses a check.
 
-Units
-~~~~~
+Pieces
+~~~~~~
 
-``UNIT`` names the module without its ``irz_`` prefix. The B cache maps to 147,440 cells at
-``IrzTestCfg`` (its data array alone to 52,492 with 64 ``fakeram7_128x64`` macros), so it is laid
-out by its submodules, starting with the tag array, which holds the next-use search. The read
-engine holds one client per consumer and is laid out by its port, which holds the return banks and
-the ID table. A block unit does not change with ``Cfg`` and holds about 1.35 million cells, so its
-lanes are laid out one of each type.
+Each distinct module is laid out once, however many instances it has. Where the instances of a
+module differ only in an index parameter, the instance with the default index is taken (client 0 of
+the read engine, port 0 of the write engine, unit 0 of the accumulator). Where they differ in
+size, the default is taken for the index request of the CSR converter and the value channel of the
+BCSR converter, and the value packer (``InBytes`` 32) for the CSR packers. The FMA lanes of the
+block unit are also the lanes of the scaling stage (``irz_scale_lanes``) and of the vector unit
+(``irz_vec_lanes``), and the pieces ``fma_fp32`` and ``fma_fp64`` cover all three.
+``irz_meta_rowptr`` serves the metadata fetcher, the block-row scan and the CSR converter, and the
+output assembler holds the two ``irz_out_pack`` packers that the BCSR writer also uses.
+
+The units come in the order of their worst setup slack in full-size synthesis, least first, for the
+B cache, the read engine, the block array, the scaling stage and the metadata fetcher. The other
+units follow, and within a unit the pieces go from small to large. The cells come from the gate-level
+synthesis at ``IrzTestCfg`` (Synthesis by parts, below). Modules that have changed since that run,
+or that it did not keep as modules of their own, were synthesized alone with ``make synth`` and the
+parameters of the piece. So was the scaling stage, with its FMA lanes as black boxes of nominal cost
+(``SYNTH_BLACKBOXES``), as ``dv/gate/synth.sh`` treats its parts. The lanes take the figures of the
+full-size synthesis, because they do not depend on ``Cfg``. The time is that of the tag array scaled
+by the cell count, for four cores, and at least 10 minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - ``UNIT``
+     - Instances
+     - Cells
+     - Estimated time
+     - Status
+   * - ``irz_bcache``
+     - ``bcache_fill``
+     - 1
+     - 6,191
+     - 25 min
+     - not yet run
+   * -
+     - ``bcache_deliver``
+     - 1
+     - 20,579
+     - 1.5 h
+     - not yet run
+   * -
+     - ``bcache_tags``
+     - 1
+     - 29,035
+     - 2.1 h
+     - laid out
+   * -
+     - ``bcache_data``
+     - 1
+     - 52,477
+     - 3.8 h
+     - not yet run
+   * - ``irz_rd_engine``
+     - ``rd_engine_port``
+     - 4
+     - 16,466
+     - 1.2 h
+     - first attempt stopped in global routing with congestion
+   * -
+     - ``rd_engine_client``
+     - 20
+     - 22,487
+     - 1.6 h
+     - not yet run
+   * - ``irz_block_array``
+     - ``mac_int8``
+     - 256
+     - 1,205
+     - 10 min
+     - laid out
+   * -
+     - ``fma_fp32``
+     - 304
+     - 10,096
+     - 45 min
+     - laid out
+   * -
+     - ``fma_fp64``
+     - 80
+     - 34,889
+     - 2.5 h
+     - not yet run
+   * -
+     - ``block_issue``
+     - 4
+     - 4,794
+     - 20 min
+     - not yet run
+   * - ``irz_scale``
+     - ``spmv_scale``
+     - 1
+     - 9,681
+     - 40 min
+     - not yet run
+   * -
+     - ``spmv_ywrite``
+     - 1
+     - 32,101
+     - 2.3 h
+     - not yet run
+   * -
+     - ``spmm_out_read_c``
+     - 1
+     - 72,597
+     - 5.3 h
+     - not yet run
+   * -
+     - ``spmm_out_pack``
+     - 1
+     - 119,738
+     - 8.7 h
+     - not yet run
+   * - ``irz_meta_fetch``
+     - ``gemm_merge_load``
+     - 1
+     - 5,285
+     - 25 min
+     - not yet run
+   * -
+     - ``gemm_scan_win``
+     - 1
+     - 5,347
+     - 25 min
+     - not yet run
+   * -
+     - ``gemm_scan_req``
+     - 1
+     - 5,435
+     - 25 min
+     - not yet run
+   * -
+     - ``gemm_scan_tag``
+     - 1
+     - 8,178
+     - 35 min
+     - not yet run
+   * -
+     - ``gemm_merge_out``
+     - 1
+     - 12,313
+     - 55 min
+     - not yet run
+   * -
+     - ``gemm_scan_walk``
+     - 1
+     - 14,298
+     - 1.0 h
+     - not yet run
+   * -
+     - ``gemm_scan_idx``
+     - 1
+     - 20,467
+     - 1.5 h
+     - not yet run
+   * -
+     - ``meta_colidx``
+     - 1
+     - 22,211
+     - 1.6 h
+     - not yet run
+   * -
+     - ``gemm_merge_walk``
+     - 1
+     - 29,249
+     - 2.1 h
+     - not yet run
+   * -
+     - ``meta_rowptr``
+     - 3
+     - 34,904
+     - 2.5 h
+     - not yet run
+   * -
+     - ``gemm_merge_core``
+     - 1
+     - 52,553
+     - 3.8 h
+     - not yet run
+   * -
+     - ``gemm_scan_bfetch``
+     - 1
+     - 72,301
+     - 5.3 h
+     - not yet run
+   * - ``irz_spmv_path``
+     - ``spmv_dispatch``
+     - 1
+     - 841
+     - 10 min
+     - not yet run
+   * -
+     - ``spmv_unit_idx_req``
+     - 4
+     - 4,232
+     - 20 min
+     - laid out
+   * -
+     - ``spmv_stage``
+     - 4
+     - 6,007
+     - 25 min
+     - not yet run
+   * -
+     - ``spmv_unit_ctx``
+     - 4
+     - 7,071
+     - 30 min
+     - not yet run
+   * -
+     - ``spmv_gather_bank``
+     - 16
+     - 11,755
+     - 50 min
+     - not yet run
+   * -
+     - ``spmv_unit_sum``
+     - 4
+     - 17,383
+     - 1.3 h
+     - not yet run
+   * -
+     - ``spmv_gather_group``
+     - 2
+     - 20,900
+     - 1.5 h
+     - not yet run
+   * -
+     - ``spmv_idx_buf``
+     - 4
+     - 26,191
+     - 1.9 h
+     - not yet run
+   * -
+     - ``spmv_unit_issue``
+     - 4
+     - 27,922
+     - 2.0 h
+     - not yet run
+   * - ``irz_wr_engine``
+     - ``wr_engine_ingress``
+     - 2
+     - 7,794
+     - 35 min
+     - not yet run
+   * -
+     - ``wr_engine_port``
+     - 2
+     - 23,548
+     - 1.7 h
+     - not yet run
+   * - ``irz_accum``
+     - ``accum_unit``
+     - 4
+     - 17,561
+     - 1.3 h
+     - not yet run
+   * -
+     - ``accum_drain``
+     - 1
+     - 23,656
+     - 1.7 h
+     - not yet run
+   * -
+     - ``accum_ram``
+     - 32
+     - 24,233
+     - 1.8 h
+     - not yet run
+   * - ``irz_convert``
+     - ``convert_csr_req``
+     - 2
+     - 1,372
+     - 10 min
+     - not yet run
+   * -
+     - ``convert_bcsr_rdch``
+     - 2
+     - 1,836
+     - 10 min
+     - not yet run
+   * -
+     - ``convert_bcsr_merge``
+     - 1
+     - 11,980
+     - 50 min
+     - not yet run
+   * -
+     - ``convert_csr_pack``
+     - 3
+     - 16,110
+     - 1.2 h
+     - not yet run
+   * -
+     - ``convert_bcsr_lane``
+     - 4
+     - 32,319
+     - 2.3 h
+     - not yet run
+   * -
+     - ``convert_bcsr_rowptr``
+     - 1
+     - 37,581
+     - 2.7 h
+     - not yet run
+   * -
+     - ``convert_bcsr_vpack``
+     - 1
+     - 58,478
+     - 4.3 h
+     - not yet run
+   * - ``irz_vec_unit``
+     - ``vec_fetch``
+     - 2
+     - 1,101
+     - 10 min
+     - not yet run
+   * -
+     - ``vec_dot``
+     - 1
+     - 10,777
+     - 45 min
+     - not yet run
+   * - ``irz_gemm_feed``
+     - ``gemm_feed_abuf``
+     - 1
+     - 2,383
+     - 10 min
+     - not yet run
+   * -
+     - ``gemm_feed_load``
+     - 1
+     - 15,990
+     - 1.2 h
+     - not yet run
+   * -
+     - ``gemm_feed_member``
+     - 1
+     - 27,651
+     - 2.0 h
+     - not yet run
+   * -
+     - ``gemm_feed_dispatch``
+     - 1
+     - 64,125
+     - 4.7 h
+     - not yet run
+   * - ``irz_spmm_gather``
+     - ``spmm_gather_issue``
+     - 4
+     - 2,260
+     - 10 min
+     - not yet run
+   * -
+     - ``spmm_gather_addr``
+     - 1
+     - 22,083
+     - 1.6 h
+     - not yet run
+   * -
+     - ``spmm_gather_pack``
+     - 1
+     - 52,424
+     - 3.8 h
+     - not yet run
+   * - ``irz_cmd_proc``
+     - ``cmd_queue``
+     - 16
+     - 2,657
+     - 10 min
+     - not yet run
+   * -
+     - ``cmd_apb``
+     - 1
+     - 2,814
+     - 10 min
+     - not yet run
+   * -
+     - ``cmd_record``
+     - 1
+     - 7,312
+     - 30 min
+     - not yet run
+   * -
+     - ``cmd_seq``
+     - 1
+     - 8,872
+     - 40 min
+     - not yet run
+   * -
+     - ``cmd_check``
+     - 1
+     - 40,087
+     - 2.9 h
+     - not yet run
+   * - ``irz_spmm_src``
+     - ``spmm_src``
+     - 1
+     - 22,560
+     - 1.6 h
+     - not yet run
+   * - ``irz_out_asm``
+     - ``out_asm``
+     - 1
+     - 44,874
+     - 3.3 h
+     - not yet run
+
+The 55 pieces within the limit take about 64 hours one after another. Eight pieces are above it, and
+each is a module whose only submodules are flop FIFOs or RAM wrappers.
 
 .. list-table::
    :header-rows: 1
 
    * - ``UNIT``
-     - Module laid out
-     - Cells after synthesis at ``IrzTestCfg``
-   * - ``bcache_tags``
-     - ``irz_bcache_tags``
-     - 28,724
-   * - ``rd_engine_port``
-     - ``irz_rd_engine_port``, one of four
-     - not measured
-   * - ``fma_fp32``, ``fma_fp64``, ``mac_int8``
-     - one lane of each type
-     - 10,096, 34,889, 1,205
-   * - ``meta_fetch``, ``accum``, ``gemm_feed``, ``cmd_proc``, ``wr_engine``, ``out_asm``,
-       ``spmm_src``, ``spmm_gather``, ``spmv_path``, ``convert``, ``vec_unit``
-     - the whole unit
-     - not measured
+     - Cells
+     - Largest parts
+   * - ``spmm_out_pack``
+     - 119,738
+     - own logic 47,594, four row queues of 18,036
+   * - ``spmm_out_read_c``
+     - 72,597
+     - own logic 54,213, four FIFOs of 4,587
+   * - ``gemm_scan_bfetch``
+     - 72,301
+     - own logic 24,327, record and fill FIFOs 47,974
+   * - ``gemm_feed_dispatch``
+     - 64,125
+     - own logic 16,555, four job FIFOs of 9,530, the B block FIFO 9,450
+   * - ``convert_bcsr_vpack``
+     - 58,478
+     - own logic 10,658, four beat queues of 11,955
+   * - ``gemm_merge_core``
+     - 52,553
+     - own logic 33,785, two FIFOs 12,324, two flop RAMs 6,444
+   * - ``bcache_data``
+     - 52,477
+     - own logic 52,405 around eight RAM wrappers
+   * - ``spmm_gather_pack``
+     - 52,424
+     - own logic 42,974, output FIFO 9,450
 
-The output assembler and the A feed are laid out with ``SYNTH_MEMORY_MAX_BITS=8192``, as in their
-synthesis runs.
+A FIFO cannot be laid out alone, because its entry type is a type parameter, and slang overrides
+only value parameters from the command line. At the rate and memory of the tag array these pieces
+take 3.8 to 8.7 hours each and need 16 to 38 GB in detailed routing.
+
+Logic outside the pieces
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The stock flow can lay out a parent around its submodules. The ``BLOCKS`` variable of the flow's
+Makefile hardens each named module through its own configuration into an abstract LEF and Liberty
+view, and the parent then places it as a macro, with the module read as a black box. This is not
+used, for three reasons. One abstract serves every instance of a module name, while the instances of
+one module differ by parameter (the 20 read clients). Every block is laid out again in the run of its
+parent. A parent holds up to 37 blocks (the accumulator). The logic that a parent holds outside its
+pieces is therefore not laid out. It is listed below per instance, with the FIFOs and RAM wrappers
+that are direct children of the parent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Logic not laid out
+     - Cells
+   * - ``irz_block_array``
+     - operand group buffers and their read multiplexers
+     - about 408,700
+   * - ``irz_scale_lanes``
+     - four instances, each without its FMA lanes
+     - 37,021 to 41,020
+   * - ``irz_block_unit``
+     - four instances, each without its 144 lanes
+     - 69,857
+   * - ``irz_vec_lanes``
+     - own logic without its 24 FMA lanes
+     - 64,512
+   * - ``irz_bcache``
+     - own logic, look-ahead, pin and group FIFOs
+     - 39,137
+   * - ``irz_spmv_gather``
+     - own logic and its FIFOs
+     - 39,677
+   * - ``irz_accum``
+     - own logic
+     - 38,667
+   * - ``irz_spmm_gather``
+     - own logic, beat and plan FIFOs
+     - 22,724
+   * - ``irz_convert_csr``
+     - own logic, FIFOs and RAM wrappers
+     - 21,920
+   * - ``irz_convert_bcsr_write``
+     - own logic and output FIFOs
+     - 21,653
+   * - ``irz_convert_csr_emit``, ``irz_convert_csr_pass``
+     - the whole modules, whose ``emit_pass_t`` is a type parameter
+     - 14,421, 7,944
+   * - ``irz_convert``, ``irz_convert_bcsr``
+     - own logic and the record queue
+     - 13,824
+   * - ``irz_scale``, ``irz_spmm_out``
+     - own logic
+     - 10,543, 9,698
+   * - ``irz_vec_unit``
+     - own logic and output FIFO
+     - 9,536
+   * - ``irz_gemm_scan``
+     - own logic and its FIFOs
+     - 6,340
+   * - ``irz_spgemm_top``
+     - own logic and reset synchronizer
+     - 5,625
+   * - ``irz_cmd_proc``
+     - own logic and ring RAM
+     - 4,377
+   * - ``irz_spmv_path``
+     - own logic
+     - about 1,900
+   * - ``irz_rd_engine``, ``irz_wr_engine``, ``irz_meta_fetch``, ``irz_gemm_feed``, ``irz_spmv_unit``
+     - own logic
+     - 1,670, 1,052, 865, 418, 8
+
+The figure of the block array is that of its full-size synthesis less four issue stages, because the
+array level does not depend on ``Cfg`` beyond ``NumUnits``. The gather cache figure predates the
+latest change of its directory.
 
 Port delays
 ~~~~~~~~~~~
@@ -663,7 +1186,10 @@ asynchronous reset are part of the setup and hold slack.
 Layout results
 ~~~~~~~~~~~~~~
 
-``syn/pnr_table.py`` prints the figures below, cells and area without fill and tap cells.
+``syn/pnr_table.py`` prints the figures below, cells and area without fill and tap cells. The
+tag array was laid out on four cores and the other pieces on two. The FP32 lane took longer than its
+estimate of 45 minutes on four cores, and its detailed routing used little more than one core. The
+index request stage of the SpMV unit was laid out with its pins one track apart.
 
 .. list-table::
    :header-rows: 1
@@ -675,18 +1201,49 @@ Layout results
      - Hold WC, BC (ps)
      - Unrouted nets
      - DRC
+     - Run time
    * - ``bcache_tags``
-     - not finished
-     -
-     -
-     -
-     -
-     -
+     - 30,268
+     - 3,973.2
+     - +506.4, +1,141.2
+     - +82.4, +36.7
+     - 0
+     - 0
+     - 2 h 12 min
+   * - ``mac_int8``
+     - 1,729
+     - 207.8
+     - +1,517.4, +1,901.9
+     - +4.9, +11.4
+     - 0
+     - 0
+     - 9 min
+   * - ``fma_fp32``
+     - 12,038
+     - 1,346.7
+     - +1,077.2, +1,733.3
+     - +29.8, +14.0
+     - 0
+     - 0
+     - 61 min
+   * - ``spmv_unit_idx_req``
+     - 5,250
+     - 615.2
+     - +633.9, +1,279.3
+     - +4.9, +5.5
+     - 0
+     - 0
+     - 32 min
 
-No unit has been laid out to the end of the flow, so ``make pnr`` does not yet pass. After global
-routing the tag array of the B cache held 31,668 instances, tap cells included, in 4,023.7 um2. Its
-worst setup slack was +535.0 ps and its worst hold slack +27.6 ps over both corners, estimated from
-the global routes. The other units have not been run.
+In the final constraints of each piece in the table, every port except ``clk_i`` carries its own
+minimum and maximum delay, ``rst_ni`` included. The first runs of ``block_issue`` and
+``spmv_unit_ctx`` stopped in pin placement at 40%, before the pin settings above were added. The run
+of ``bcache_fill`` at 3% was stopped in detailed routing for its memory. The first layout of
+``rd_engine_port`` (48 ``fakeregfile_32x46`` macros at 43% utilization) stopped in global routing
+with congestion after 30 extra iterations, and clock tree synthesis left one hold violation of
+-81.3 ps at a flop fed straight from the ports. ``make pnr`` does not yet
+pass, because most pieces have not been run, eight pieces are above the limit and the logic outside
+the pieces is not laid out.
 
 Gate-level simulation
 ---------------------
@@ -710,15 +1267,15 @@ Synthesis by parts
 ``dv/gate/synth.sh`` synthesizes the netlist in parts, with ``syn/config.mk`` and the flow's own
 synthesis script. One Yosys run maps its modules one after another on one core, and the slang
 frontend gives every instance a module of its own (1,037 in ``irz_gate_top``). The parts below took
-more than 6,000 s of CPU time together without ``irz_scale``, and the longest of them 25 minutes,
-so a single run of the whole top takes several times as long as the parts run three at a time.
+8,682 s of CPU time together, and the longest (``irz_scale``) 2,651 s, so a single run of the whole
+top takes several times as long as the parts run three at a time.
 
 The flow first reads ``irz_gate_top`` once with ``SYNTH_BLACKBOXES = irz_block_array``.
 ``dv/gate/irz_gate_synth.tcl`` gives that black box a nominal cost, which the flow's hierarchy
 selection needs for every instance. The script then renames the module of each part in the table
 below and retypes its instance, and writes the design once. Each part is synthesized as a top of its
 own from a copy in which every other part is a black box of nominal cost. ``GATE_SYNTH_JOBS`` parts
-(3) run at once, and each is stopped after ``GATE_SYNTH_SECONDS`` (3,600). A black box instance keeps
+(3) run at once, and each is stopped after ``GATE_SYNTH_SECONDS`` (7,200). A black box instance keeps
 the name of its part, so the netlists are joined by concatenation. A part that fails or runs out of
 time fails the target.
 
@@ -729,78 +1286,102 @@ time fails the target.
      - Instance under ``irz_spgemm_top``
      - Cells
      - CPU time (s)
-   * - ``irz_vec_unit``
-     - ``u_vec_unit``
-     - 587,511
-     - 1,519
+     - Wall time (s)
    * - ``irz_scale``
      - ``u_spmv_path.u_scale``
-     - stopped after 3,600 s of wall time, in the last ABC mappings
-     -
-   * - ``irz_rd_engine``
-     - ``u_rd_engine``
-     - 522,325
-     - 737
+     - 1,135,821
+     - 2,651
+     - 6,146
    * - ``irz_accum``
      - ``u_accum``
-     - 907,995
-     - 638
+     - 909,995
+     - 619
+     - 2,117
+   * - ``irz_vec_unit``
+     - ``u_vec_unit``
+     - 586,646
+     - 1,487
+     - 3,961
+   * - ``irz_rd_engine``
+     - ``u_rd_engine``
+     - 521,680
+     - 823
+     - 1,715
    * - ``irz_convert``
      - ``u_convert``
-     - 415,407
-     - 629
+     - 416,239
+     - 700
+     - 1,662
    * - ``irz_meta_fetch``
      - ``u_meta_fetch``
-     - 324,322
-     - 469
-   * - ``irz_bcache``
-     - ``u_bcache``
-     - 147,419
-     - 309
+     - 323,174
+     - 576
+     - 1,416
    * - ``irz_spmv_gather``
      - ``u_spmv_path.u_gather``
-     - 269,239
-     - 292
-   * - ``irz_cmd_proc``
-     - ``u_cmd_proc``
-     - 106,042
-     - 276
-   * - ``irz_spmv_unit_0`` to ``_3``
-     - ``u_spmv_path.gen_unit[0]`` to ``[3]``
-     - 99,541 to 99,895 each
-     - 176 to 206 each
-   * - ``irz_spmm_gather``
-     - ``u_spmm_gather``
-     - 106,285
-     - 141
+     - 269,081
+     - 269
+     - 449
+   * - ``irz_bcache``
+     - ``u_bcache``
+     - 144,131
+     - 341
+     - 553
    * - ``irz_gemm_feed``
      - ``u_gemm_feed``
-     - 110,567
-     - 126
+     - 108,685
+     - 160
+     - 200
+   * - ``irz_cmd_proc``
+     - ``u_cmd_proc``
+     - 106,506
+     - 239
+     - 256
+   * - ``irz_spmm_gather``
+     - ``u_spmm_gather``
+     - 106,175
+     - 135
+     - 174
+   * - ``irz_spmv_unit_0`` to ``_3``
+     - ``u_spmv_path.gen_unit[0]`` to ``[3]``
+     - 89,225 to 89,716 each
+     - 102 to 127 each
+     - 109 to 164 each
    * - ``irz_wr_engine``
      - ``u_wr_engine``
-     - 63,445
-     - 101
+     - 62,535
+     - 104
+     - 123
    * - ``irz_out_asm``
      - ``u_out_asm``
-     - 44,874
-     - 65
+     - 44,417
+     - 63
+     - 73
    * - ``irz_spmm_src``
      - ``u_spmm_src``
-     - 22,560
+     - 22,531
+     - 36
      - 40
    * - ``irz_spmv_path``
      - ``u_spmv_path`` around its parts
-     - 2,766
-     - 13
+     - 2,258
+     - 8
+     - 12
    * - ``irz_gate_top``
      - the top, its reset synchronizer and glue
      - 5,641
-     - 19
+     - 17
+     - 21
+   * - all parts
+     -
+     - 5,123,813
+     - 8,682
+     - 6,556 (whole script)
 
 The cells count standard cells and macros, without the block array. The CPU time is that of the
-Yosys run of the part. The runs shared the machine with a layout and other synthesis runs and got
-between a fifth and three quarters of a core, so their wall times were up to five times longer.
+Yosys run of the part, and the wall time runs from the copy of the part to the end of its
+synthesis. The run shared the machine with a layout and other synthesis runs, so the parts of more
+than 100,000 cells got between 29% and 80% of a core. The largest Yosys run (``irz_scale``) peaked at 2.7 GB.
 
 Checks
 ~~~~~~
@@ -814,33 +1395,72 @@ Checks
      - Passes when
    * - reset (``make gate-reset``)
      - Icarus Verilog
-     - netlist, the ``*RVT*.v`` and ``empty.v`` cell models of the flow, and the block array as the
-       word-level Verilog that Yosys writes from its RTL
+     - ``gates.v``, the RAM macro models, and the block array as the word-level Verilog that Yosys
+       writes from its RTL
      - every control output (ARVALID, RREADY, AWVALID, WVALID, BREADY, PREADY, PSLVERR, ``irq_o``)
        is known at the end of reset and in each of the 32 cycles after it
    * - top-level test (``make gate-test``)
      - Verilator
-     - netlist, the combinational cell models and ``dff.v`` of the flow, the two other flops of
-       ``dv/gate/irz_gate_flops.v`` and the block array RTL
+     - ``gates.v``, the RAM macro models and the block array RTL
      - the test ``GATE_TEST`` of ``dv/tests/top_tests.txt`` (``spmv_hand_fp32_4x4`` by default)
        prints ``PASS`` with the testbench ``dv/gate/irz_gate_tb.sv``
 
+Both simulators read ``gates.v``, which ``dv/gate/cells.py`` writes from the netlist. Each standard
+cell instance is replaced by the function of its outputs from the typical-corner RVT liberty files
+of the kit, as continuous assignments on the netlist's own nets, and each flop by an always block on
+a register named after the instance. Nets, connections and flops are those of the netlist, and a
+flop with an unknown clear or preset goes to x. The kit's Verilog models are not used. Verilator
+cannot read their user-defined primitives, and in Icarus some of their flops went to x at a clock
+edge with a known D. A module per cell would also take Icarus 1.7 times the memory of ``gates.v``.
+Over 400 cycles of random inputs to ``irz_spmm_src`` (22,560 cells), ``gates.v`` gave exactly the
+outputs, x included, of the netlist simulated with the kit's combinational models and flop models
+written from the liberty files.
+
 In Icarus every net and flop starts at x and ``rst_ni`` is low from the first clock edge, with all
-inputs at zero. Verilator is two-state and cannot read the flow's sequential cells, whose tables are
-user-defined primitives, so the test runs there from random initial state, as ``make test`` does.
+inputs at zero. Verilator is two-state, so the test runs there from random initial state, as
+``make test`` does. Each part of the table above is a hierarchical block of its own (``parts.vlt``),
+and ``GATE_JOBS`` parts (1) are converted and compiled at once. Every simulator step runs under a
+virtual memory limit of ``GATE_MEMORY`` kB (7,340,032), and a step that exceeds it fails the check.
 The gate testbench uses the host and memory models of ``dv/tb/`` and checks that the AXI and APB
 control outputs stay low in reset. It leaves out the cover points and the probes of ``dv/tb/``,
 which reach into the RTL hierarchy. With the RTL of ``irz_gate_top`` in place of the netlist, the
 testbench passes Verilator ``--lint-only``.
 
-The parts were synthesized with the commands of ``dv/gate/synth.sh``, started in several batches
-after earlier attempts had been stopped, and not yet by one ``make gate``. Every part except
-``irz_scale``, whose run was stopped by its time limit, finished, together 4,035,425 cells. Neither
-check has run. The netlist is too large
-for both simulators within 8 GB of memory. Icarus held more than 5 GB while still reading the
-netlist without ``irz_scale`` and was stopped, and Verilator was still converting the netlist of
-``irz_gemm_feed`` alone (110,567 cells) after 10 minutes with 1.1 GB. Until both checks pass, the
-gate-level requirement is unmet.
+Neither check has passed. Both simulators need memory in proportion to the cells, and the netlist
+holds 5,123,813 (``gates.v`` is 519 MB). The figures below were measured on single parts of an
+earlier run:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - ``irz_spmm_src`` (22,560 cells)
+     - ``irz_gemm_feed`` (110,567 cells)
+     - Whole netlist, scaled
+   * - Icarus compile (``iverilog``)
+     - 145 MB, 12 s
+     - 653 MB, 3 min 9 s
+     - about 30 GB
+   * - Icarus load (``vvp``)
+     -
+     - 235 MB, 13 s
+     - about 11 GB
+   * - Verilator conversion
+     -
+     - 820 MB, 131 s of CPU time
+     - about 38 GB, or about 8.4 GB for ``irz_scale`` alone
+   * - Verilator hierarchical build with C++ at ``-O0``
+     - 313 MB, 3 min 53 s
+     -
+     -
+
+Scaled to the whole netlist, the Icarus compile needs more memory than the machine has (23 GB).
+On the netlist of the table above, ``make gate-reset`` failed when ``iverilog`` ran out of memory at
+the limit (7.3 GB resident, 3 min 43 s for the target). ``make gate-test`` failed the same way after
+78 s, because the first pass of the hierarchical build reads and links the whole netlist before it
+hands each part to a build of its own. With empty modules in place of the parts,
+``make gate-test`` built and ran the testbench on the gates of ``irz_gate_top`` and failed the test,
+as it must.
 
 Continuous integration
 ----------------------

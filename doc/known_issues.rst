@@ -14,17 +14,38 @@ Features not in this build
      - Reason
    * - ``make pnr``, ``make gate``
      - Not complete. Only the B cache directory (``bcache_tags``) is laid out, and it meets every
-       check (``make pnr UNIT=bcache_tags``, README). The other units, the rest of the B cache and
-       the read engine have not been laid out. The netlist of the top at ``IrzTestCfg`` is
-       synthesized in parts by ``dv/gate/synth.sh``. Every part except the scaling stage irz_scale
-       has been synthesized, 4,035,425 cells without the block array, from the RTL before the gather
-       split, and the scaling stage was stopped by its 3,600 s limit on a loaded machine. Neither
-       the reset check nor the gate-level test has run, because Icarus passed 5.2 GB while still
-       parsing the netlist and Verilator did not finish converting even one 110,567-cell part in 10
-       minutes. At ``IrzTestCfg`` many RAMs fall under the macro thresholds and map to flops (about
-       24,000 cells per row pointer buffer of the metadata fetcher), so the reduced top is larger
-       than its configuration suggests. The block array is RTL, not gates, in both checks, because
-       its four block units map to about 5.4 million cells.
+       check (``make pnr UNIT=bcache_tags``, README). Four of the 63 pieces in doc/flow.rst are laid
+       out and meet every check (``bcache_tags``, ``mac_int8``, ``fma_fp32``,
+       ``spmv_unit_idx_req``). The first layout of the read engine port did not finish (Read engine
+       port layout, below). The other pieces within the limit have not been run, about 64 hours on
+       four cores one after another. The netlist of the top at ``IrzTestCfg`` is synthesized in parts by
+       ``dv/gate/synth.sh``, 5,123,813 cells without the block array, in 6,556 s with three parts at
+       a time, from the RTL before the gather's directory events were registered per group and the
+       region valid bits were reset. Neither
+       gate check has passed. Both simulators read the netlist with every cell replaced by its
+       liberty function and need memory in proportion to the cells. ``make gate-reset`` fails
+       because ``iverilog`` runs out of memory at the 7 GB limit, and the whole netlist would need
+       about 30 GB (scaled from 653 MB for a 110,000-cell part). ``make gate-test`` fails because
+       the first pass of the hierarchical Verilator build reads the whole netlist and runs out at the
+       same limit. Building each part as a library of its own (``--lib-create``) has not been tried.
+       Most of the cells are datapath that does not shrink with the configuration (irz_scale
+       1,135,821, irz_accum 909,995, irz_vec_unit 586,646). The block array is RTL, not gates, in
+       both checks, because its four block units map to about 5.4 million cells.
+   * - Layout pieces above the limit
+     - Eight pieces are above 40,000 cells at ``IrzTestCfg``: ``spmm_out_pack`` 119,738,
+       ``spmm_out_read_c`` 72,597, ``gemm_scan_bfetch`` 72,301, ``gemm_feed_dispatch`` 64,125,
+       ``convert_bcsr_vpack`` 58,478, ``gemm_merge_core`` 52,553, ``bcache_data`` 52,477 and
+       ``spmm_gather_pack`` 52,424. Their only submodules are flop FIFOs, whose type parameter cannot
+       be set from the flow, or RAM wrappers, so only an RTL change can split them further. Scaled
+       from the tag array, they would need 16 to 38 GB in detailed routing.
+   * - Logic outside the layout pieces
+     - The logic of each parent outside its pieces is not laid out, because the flow's hierarchical
+       mode (``BLOCKS``) is not used: the block array level (about 408,700 cells), the four block
+       units without their lanes (69,857 each), the four lane groups of the scaling stage (37,000 to
+       41,000 each), the vector lanes (64,512), the B cache (39,137), the gather cache (39,677), the
+       accumulator (38,667) and smaller parents listed in doc/flow.rst. ``convert_csr_emit``
+       (14,421) and ``convert_csr_pass`` (7,944) are not laid out, because their type parameter
+       cannot be set from the flow.
 
 Targets
 -------
@@ -76,14 +97,6 @@ Weaknesses
    * - B cache size in flops
      - The valid and filled bits, pin counts and recency matrices are about 15,800 flops at the
        default size. Tags and keys are in RAM macros.
-   * - SpMV path synthesis
-     - ``irz_spmv_path`` has no figure, after two attempts. In the second, ``make synth
-       TOP=irz_spmv_unit`` met 2.78 ns at WC with +221.5 ps (181,358 cells, 55,320 um2), ``make synth
-       TOP=irz_spmv_gather`` finished in 37.5 minutes and missed by 4,071.8 ps (821,975 cells,
-       113,282 um2), and the run of ``irz_scale`` was stopped after 19 minutes with 10 of its 40 FMA
-       cores mapped. The first attempt stopped the gather in ABC on its flat directory module, which
-       is now split into set and group modules. The SPMV throughput target is met (83.0%, stall
-       counts in doc/spmv.rst).
    * - Output assembler and dispatcher flop arrays
      - Each holds one four-entry flop array just over the flow's 4,096-bit memory limit (the value
        queue, 4 x 1,089, and the held jobs, 4 x 1,068), so their synthesis runs raise the limit to
@@ -148,6 +161,35 @@ Weaknesses
      - The two group buffers of the block array (2 x 16 x 1,033 bits) are flops outside a RAM
        wrapper, read by four 32-to-1 multiplexers. They pass synthesis as a packed array, not as an
        inferred memory.
+   * - Read engine port layout
+     - The first layout of ``irz_rd_engine_port`` at ``IrzTestCfg`` (16,466 cells after synthesis,
+       48 ``fakeregfile_32x46`` macros for the reorder data, 43% utilization) stopped in global
+       routing with congestion after 30 extra iterations (11,679 overflows over M2 to M7, 832 mm of
+       wire in a die of about 7,650 um2), in 1 h 38 min of global routing on 4 cores. Before that,
+       clock tree synthesis left one hold violation of -81.3 ps at ``r_valid_q``, whose inputs come
+       straight from the ports at the SDC's 20 ps minimum input delay while the flop's clock arrives
+       after the tree's insertion delay. A second attempt, with a larger die for this piece, has not
+       run.
+   * - Paths between units
+     - Every unit is synthesized alone with 560 ps input and output budgets. Many valid outputs are
+       gated by the kill or flush input, the top routes the SPMM channels through multiplexers
+       selected by the running opcode, and several units compute every cycle from fields of the
+       broadcast command (kb - 1, nb - 1, 64-bit compares against the output capacity). These paths
+       cross units and have not been timed end to end, because the top has no layout. The fix is a
+       registered SPMM select inside a unit, a registered kill in each unit and command fields
+       registered at the command start, as the accumulator already does. It is not built.
+   * - Reset release
+     - One synchronizer drives the asynchronous reset of every flop, so the release must reach the
+       whole design within one cycle. A registered reset stage per unit is not built. With one, the
+       ready outputs of the ports must stay low until the last unit has left reset.
+   * - Column index context table
+     - The last index per context of the metadata fetcher's column index stage (128 x 32 bits) is a
+       flop array outside the RAM wrappers, read through a 128-to-1 multiplexer in the compare stage.
+       It meets 2.78 ns in ``make synth TOP=irz_meta_fetch``.
+   * - K-group selection
+     - The k-merge starts a new selection only when its two tree stages are empty, so one k-group
+       leaves every three cycles. K-groups of one or two blocks (window edges, long A rows) are
+       limited by this. The SPGEMM target is met with it (74.7%).
    * - Write engine B reordering
      - The write engine uses one AWID per port, so B responses return in order and reordering across
        IDs is not exercised.
@@ -161,13 +203,6 @@ Weaknesses
        responses, per-bank arbitration and cycle timing. The rules that a slot is freed only when its
        client has read the burst, and that an ID is not issued again before its owner's count has
        been lowered, have no directed unit test. Only the random test with slow clients exercises them.
-   * - SpMV path timing
-     - The gather misses 2.78 ns because its directory writes (registered grants, slots and
-       allocation) and its read and fill events each drive all 128 set modules from one flop, up to
-       616 pins and 3,966 ps on one inverter, and the synthesis-only timing does not buffer such nets.
-       The fix is a registered copy of these signals in each group, with the in-flight stage laid
-       over the set read as the registered grants already are. It is not built. The 32-way context
-       arbiters of the SpMV unit are timed inside ``irz_spmv_unit``.
    * - SpMV path unit testbench
      - It uses a behavioral block array with integer-valued data, so rounding is checked only at the
        top level against the reference model.

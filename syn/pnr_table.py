@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 
 import glob
+import math
 import os
 import re
 import sys
@@ -16,11 +17,18 @@ def unit_figures(folder):
                 continue
             fields = line.split()
             if fields[1] in ("setup", "hold") and len(fields) == 4:
-                figures[f"{fields[1]} {fields[2]}"] = float(fields[3])
+                name = f"{fields[1]} {fields[2]}"
             elif fields[1] in ("cells", "area", "unrouted") and len(fields) == 3:
-                figures[fields[1]] = float(fields[2])
+                name = fields[1]
             else:
                 raise ValueError(f"unparsed line: {line.strip()}")
+
+            # a corner without constrained paths reports OpenSTA's infinity (1e30) as its slack, which
+            # must not pass
+            value = float(fields[-1])
+            if not math.isfinite(value) or abs(value) >= 1e29 or name in figures:
+                raise ValueError(f"unparsed line: {line.strip()}")
+            figures[name] = value
 
     # the last iteration of the detailed router gives the remaining violations
     logs = glob.glob(os.path.join(folder, "logs/asap7/*/base/5_2_route.log"))

@@ -127,7 +127,7 @@ Each figure names the make target that measured it. Targets are those of the req
 | accumulator Murphi model | no error, 533,115 states | | `make model` |
 | read-engine Murphi model (1 port, 2 clients, 3 IDs, 4 reorder slots apart from the IDs) | no error, 167,149 states | | `make model` |
 
-The top is synthesized unit by unit, because the whole design maps to about 9.9 million cells, more
+The top is synthesized unit by unit, because the whole design maps to about 11.5 million cells, more
 than one run of the flow maps here in reasonable time, and the block array is built bottom-up by its
 own script. Synthesis without placement, ASAP7 slow corner (WC), 2.78 ns, macros included in cells
 and area:
@@ -143,9 +143,10 @@ and area:
 | irz_accum | 171,625 | 91,775 | +906.4 | `make synth TOP=irz_accum` |
 | irz_out_asm | 44,419 | 6,705 | +1,383.7 | `make synth TOP=irz_out_asm` |
 | irz_convert (both directions) | 417,737 | 77,433 | +1,051.5 | `make synth TOP=irz_convert` |
-| irz_spmm_out with its own scaling lanes, before the SPMM and SpMV scaling stages were merged into irz_scale | 1,079,981 | 133,700 | +433.5 | `make synth TOP=irz_spmm_out` (not rerun) |
+| irz_scale (scaling stage of SPMV and SPMM, 40 FMA lanes, with the SPMM output packer and old C reader) | 1,135,471 | 141,650 | +252.0 | `make synth TOP=irz_scale` (69 minutes) |
 | irz_spmv_unit (one of four SpMV units, 32 contexts) | 181,358 | 55,320 | +221.5 | `make synth TOP=irz_spmv_unit` |
-| irz_spmv_gather (x gather cache) | 821,975 | 113,282 | -4,071.8 (missed, doc/known_issues.rst) | `make synth TOP=irz_spmv_gather` |
+| irz_spmv_gather (x gather cache) | 724,692 | 103,006 | +174.6 | `make synth TOP=irz_spmv_gather` (24 minutes) |
+| irz_spmv_dispatch (row dispatch of the SpMV path) | 2,116 | 216 | +394.3 | `make synth TOP=irz_spmv_dispatch` |
 | irz_spmm_src | 28,535 | 5,876 | +1,369.9 | `make synth TOP=irz_spmm_src` |
 | irz_spmm_gather | 103,227 | 13,376 | +1,296.4 | `make synth TOP=irz_spmm_gather` |
 | irz_vec_unit | 617,548 | 72,683 | +1,156.2 | `make synth TOP=irz_vec_unit` |
@@ -153,21 +154,27 @@ and area:
 | irz_fma_fp32, irz_fma_fp64, irz_mac_int8 | 10,096, 34,889, 1,205 | 1,185, 4,224, 161 | +1,382.6, +1,230.0, +1,911.0 | `make synth TOP=irz_block_array` |
 | irz_block_array, without its four block units | 427,898 | 49,260 | +565.8 | `make synth TOP=irz_block_array` |
 
-Without the two SpMV rows, the units above with four block units and the array level sum to about
-9,947,100 cells and 1,500,400 um2. The SpMV path as a whole (`irz_spmv_path`, four SpMV units, the
-gather cache, staging and irz_scale) and the shared scaling stage irz_scale alone have no figure, and
-the irz_spmm_out row predates the move of its lanes into irz_scale.
+The units above, with four SpMV units, four block units and the array level, sum to about
+11,455,000 cells and 1,833,000 um2. The SpMV path (`irz_spmv_path`) is taken by its modules: four
+SpMV units, the gather cache, the dispatch and irz_scale. Its own logic, two round-robin arbiters
+and the connections between them, has no run of its own.
 
 `make pnr` lays the units out at the reduced configuration `IrzTestCfg` from syn/config.mk and
 syn/constraint.sdc, with `Cfg` set by the flow's top-level parameter override, by submodule where a
-unit is still past 40,000 cells. syn/pnr_table.py reads each unit's reports:
+unit is still past 40,000 cells (63 pieces, listed in doc/flow.rst). syn/pnr_table.py reads each
+piece's reports:
 
-| unit | cells | area (um2) | setup WC / BC (ps) | hold WC / BC (ps) | unrouted nets | DRC | measured by |
+| piece | cells | area (um2) | setup WC / BC (ps) | hold WC / BC (ps) | unrouted nets | DRC | measured by |
 |---|---|---|---|---|---|---|---|
 | irz_bcache_tags (B cache directory) | 30,268 | 3,973.2 | +506.4 / +1,141.2 | +82.4 / +36.7 | 0 | 0 | `make pnr UNIT=bcache_tags` (2 h 12 min with 4 cores) |
+| irz_mac_int8 (INT8 lane) | 1,729 | 207.8 | +1,517.4 / +1,901.9 | +4.9 / +11.4 | 0 | 0 | `make pnr UNIT=mac_int8` (9 min with 2 cores) |
+| irz_fma_fp32 (FP32 lane) | 12,038 | 1,346.7 | +1,077.2 / +1,733.3 | +29.8 / +14.0 | 0 | 0 | `make pnr UNIT=fma_fp32` (61 min with 2 cores) |
+| irz_spmv_unit_idx_req (index requests of a SpMV unit) | 5,250 | 615.2 | +633.9 / +1,279.3 | +4.9 / +5.5 | 0 | 0 | `make pnr UNIT=spmv_unit_idx_req` (32 min with 2 cores) |
 
-No other unit has a layout yet. `make gate` synthesizes the top at `IrzTestCfg` in parts, with the
-block array kept as RTL, then checks in Icarus that every control output is known after reset and
-runs one top-level test on the netlist in Verilator. Synthesis of all parts but the scaling stage has
-completed (about 4.0 million cells). Neither simulation has run, because the netlist is too large
-for either simulator here (doc/known_issues.rst).
+The other 59 pieces of the plan in doc/flow.rst have no layout yet, and the first layout of the
+read engine port stopped in global routing with congestion (doc/known_issues.rst). `make gate` synthesizes the top at `IrzTestCfg` in
+parts (5,123,813 cells), with the block array kept as RTL because its four block units map to about
+5.4 million cells. It then checks in Icarus that every control output is known after reset and runs
+one top-level test on the netlist in Verilator. Both simulators read the netlist with every
+standard cell replaced by its liberty function (dv/gate/cells.py). Neither check has passed,
+because both simulators run out of memory on the whole netlist (doc/known_issues.rst).
