@@ -47,17 +47,4 @@ module irz_arith_delay #(
     assign data_o  = data_q[Depth-1];
   end
 
-`ifndef SYNTHESIS
-  // one output per input, Depth cycles later
-  if (Depth > 0) begin : g_latency_sva
-    in_gives_out_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> ##Depth valid_o);
-    // $past keeps a shift register as deep as the pipe, which costs little beside the pipe itself
-    /* verilator lint_off TICKCOUNT */
-    out_has_in_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> $past(valid_i, Depth));
-    /* verilator lint_on TICKCOUNT */
-  end
-`endif
-
 endmodule

@@ -36,12 +36,18 @@ module irz_fma_fp32 (
 
 `ifndef SYNTHESIS
   // one result per operand, a fixed latency later
-  in_gives_out_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> ##Latency out_valid_o);
-  out_has_in_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> $past(
-      in_valid_i, Latency
-  ));
+  logic [Latency-1:0] expect_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expect_q <= '0;
+    end else begin
+      expect_q <= (expect_q << 1) | Latency'(in_valid_i);
+    end
+  end
+
+  latency_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o == expect_q[Latency-1]);
 `endif
 
 endmodule
