@@ -57,7 +57,8 @@ module irz_mac_int8 (
   assign out_valid_o = sum_valid;
 
 `ifndef SYNTHESIS
-  // one result per operand, a fixed latency later
+  // One result per operand, a fixed latency later. A valid pipe is used rather than a sequence
+  // delay, because sequence delays in the lanes crash Verilator's coverage write in the top build.
   logic [Latency-1:0] expect_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

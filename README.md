@@ -80,7 +80,7 @@ weaknesses.
 | doc/spgemm.rst, doc/gemm_scan.rst, doc/gemm_merge.rst, doc/bcache.rst, doc/gemm_feed.rst, doc/accum.rst | the SpGEMM path and its units |
 | doc/spmm.rst, doc/convert.rst, doc/vec_unit.rst | the SPMM path, the format converter and the vector unit |
 | doc/model.rst | reference model |
-| doc/flow.rst | make targets, synthesis |
+| doc/flow.rst | make targets, synthesis, layout plan and results, gate-level checks |
 | sw/include/irz_regs.h | register map, descriptor and record layouts for software |
 
 ## Running the tests
@@ -108,7 +108,7 @@ Each figure names the make target that measured it. Targets are those of the req
 | top-level simulation speed on `spmv_perf_fp32_8192` | about 2,470 cycles per second (280 before the FMA lanes were evaluated by stage), measured before the gather directory kept its flops per line and not measured since | at least 2,000 | `make perf` |
 | self-checking tests: nineteen unit testbenches (320 tests), the model self-check and case generation, 493 top-level cases at the default configuration and 26 at `IrzTestCfg`, against the reference model | 841 passed, 0 failed | all pass | `make test` |
 | mutants (40 rows over seventeen units) | 37 killed, 1 proved equivalent by eqy, 2 survivors waived with their reasons | every row killed or justified, at most two waived | `make mutants` |
-| line and branch coverage of `rtl/` over the regression | 99.7% of 6,368 lines, 99.2% of 2,786 branches; 191 of 191 cover points hit | 90%, and the test plan's cover points | `make coverage` after `make test` |
+| line and branch coverage of `rtl/` over the regression | 99.7% of 6,431 lines, 99.2% of 2,798 branches; 191 of 191 cover points hit | 90%, and the test plan's cover points | `make coverage` after `make test` |
 | formal, FIFO, RAM FIFO and skid buffer | unbounded (abc pdr) | | `make formal` (proofs `fifo`, `fifo_ram`, `skid`) |
 | formal, command queues 0 and 1 with the sequencer and record stage: records in commit order, none lost or repeated, completion ring slots and flow control | unbounded (k-induction, depth 2), 19 s | | `make formal` (proof `cmd_queue`) |
 | formal, output assembler entries: row pointers never decrease, column indices strictly increase in a row and stay below cap | unbounded (k-induction, depth 6), 19 s | | `make formal` (proof `out_asm`) |
