@@ -317,15 +317,25 @@ gate-cells:
 	    { rm -f $(GATE_DIR)/gates.v; cat $(GATE_DIR)/cells.log; exit 1; }; \
 	fi
 
-# icarus reads the block array as the word-level verilog that yosys writes from its rtl; every
-# simulator step runs under GATE_MEMORY kB of virtual memory, so a netlist too large fails
+# the reset check simulates in icarus only the cells and instances that can reach a control output
+# through any number of cycles (dv/gate/cone.py), because the whole netlist needs more memory than
+# the machine has; icarus reads the block array as the word-level verilog that yosys writes from
+# its rtl, and every step runs under GATE_MEMORY kB of virtual memory
+GATE_CONTROL = irq_o,rd_ar_valid_o,rd_r_ready_o,wr_aw_valid_o,wr_w_valid_o,wr_b_ready_o,pready_o,pslverr_o
+
 gate-reset:
-	@$(MAKE) -s gate-cells || { echo "FAIL  gate reset (no gate netlist)"; exit 1; }
+	@[ -n "$(FLOW_HOME)" ] || { echo "FLOW_HOME is not set"; exit 1; }
+	@[ -s $(GATE_DIR)/netlist.v ] || { echo "FAIL  gate reset (no gate netlist)"; exit 1; }
+	@ulimit -v $(GATE_MEMORY); \
+	$(PYTHON) dv/gate/cone.py $(GATE_DIR)/netlist.v $(GATE_DIR)/reset_netlist.v irz_gate_top $(GATE_CONTROL) \
+	  --libs $(GATE_LIBS) --boxes dv/gate/irz_gate_array.sv $(GATE_MACROS) > $(GATE_DIR)/cone.log 2>&1 && \
+	$(PYTHON) dv/gate/cells.py $(GATE_DIR)/reset_netlist.v $(GATE_DIR)/reset_gates.v $(GATE_LIBS) >> $(GATE_DIR)/cone.log 2>&1 || \
+	  { echo "FAIL  gate reset ($(GATE_DIR)/cone.log)"; exit 1; }
 	@files="$$($(PYTHON) dv/run_tests.py --list-files rtl/common.f rtl/arith/irz_block_array.f) dv/gate/irz_gate_array.sv"; \
 	yosys -q -l $(GATE_DIR)/array.log -p "$(ELAB_READ) $$files --top irz_gate_array; proc; opt_clean; bwmuxmap; \
 	  write_verilog -noattr $(GATE_DIR)/array.v" > /dev/null 2>&1 || { echo "FAIL  gate reset ($(GATE_DIR)/array.log)"; exit 1; }
 	@ulimit -v $(GATE_MEMORY); \
-	iverilog -g2012 -o $(GATE_DIR)/reset.vvp -s irz_gate_reset_tb $(GATE_DIR)/gates.v $(GATE_DIR)/array.v \
+	iverilog -g2012 -o $(GATE_DIR)/reset.vvp -s irz_gate_reset_tb $(GATE_DIR)/reset_gates.v $(GATE_DIR)/array.v \
 	  $(GATE_MACROS) dv/gate/irz_gate_reset_tb.v > $(GATE_DIR)/reset.log 2>&1 && \
 	vvp -n $(GATE_DIR)/reset.vvp >> $(GATE_DIR)/reset.log 2>&1; \
 	if grep -qx PASS $(GATE_DIR)/reset.log && ! grep -q FAIL $(GATE_DIR)/reset.log; then echo "PASS  gate reset"; \

@@ -1178,8 +1178,20 @@ to ``clk_i`` at 2,780 ps.
 
 A unit port connects to a flop or to a short path of the neighbouring unit, so the maximum delay
 gives that side a fifth of the period. It leaves 2,220 ps for a path from an input to a flop or
-from a flop to an output, and 1,660 ps for a path from an input straight to an output. The minimum delay stands for a flop of the neighbour that drives the port directly,
-so hold is checked at BC with no margin from outside. The reset is timed like any input, because
+from a flop to an output, and 1,660 ps for a path from an input straight to an output. The minimum
+delay stands for a flop of the neighbour that drives the port directly, so hold is checked at BC
+with no margin from outside.
+
+The neighbour's flops hang off the same balanced clock tree as the piece's own, so every port delay
+is taken from the clock arrival at one flop of the piece (``-reference_pin``, the first clock pin
+that ``all_registers`` returns). Before clock tree synthesis the clocks are ideal and the delays
+count from the edge at ``clk_i``. After it, the delays move with the insertion delay of the tree.
+Counted from the ideal edge instead, the minimum input delay arrives a whole insertion delay ahead of
+the capturing clock. The first layout of ``block_issue`` with those constraints stopped in clock
+tree synthesis, when hold repair on the flops that take the B operand from the ports reached the
+buffer limit of the resizer after 1,349 buffers, with -133.0 ps of hold slack left. The pieces laid out
+before this change (``bcache_tags``, ``mac_int8``, ``fma_fp32`` and ``spmv_unit_idx_req``) met hold
+under the earlier constraints, which are stricter for hold at the ports. The reset is timed like any input, because
 the flow buffers its net after placement, and its recovery and removal checks at the flops with
 asynchronous reset are part of the setup and hold slack.
 
@@ -1395,8 +1407,8 @@ Checks
      - Passes when
    * - reset (``make gate-reset``)
      - Icarus Verilog
-     - ``gates.v``, the RAM macro models, and the block array as the word-level Verilog that Yosys
-       writes from its RTL
+     - the cone of the control outputs in the netlist (``reset_gates.v``), the RAM macro models,
+       and the block array as the word-level Verilog that Yosys writes from its RTL
      - every control output (ARVALID, RREADY, AWVALID, WVALID, BREADY, PREADY, PSLVERR, ``irq_o``)
        is known at the end of reset and in each of the 32 cycles after it
    * - top-level test (``make gate-test``)
@@ -1415,6 +1427,17 @@ edge with a known D. A module per cell would also take Icarus 1.7 times the memo
 Over 400 cycles of random inputs to ``irz_spmm_src`` (22,560 cells), ``gates.v`` gave exactly the
 outputs, x included, of the netlist simulated with the kit's combinational models and flop models
 written from the liberty files.
+
+The reset check does not simulate the whole netlist, which would need more memory in Icarus than
+the machine has. ``dv/gate/cone.py`` first keeps the cone of the control outputs: every cell, RAM
+macro and instance that can reach one of them through any number of cells and flops. The rest of
+the netlist cannot change a control output in any cycle, so the check is the same as on the whole
+netlist. The script follows single bits through the hierarchy of the netlist. A module with several
+instances keeps the union of what its kept instances need, and a kept black box (a RAM macro or the
+block array) needs all of its inputs. ``cells.py`` then writes ``reset_gates.v`` from the cone. On
+``irz_rd_engine`` alone, the cone of its idle, request ready, response valid and error valid outputs
+held 49,740 of its 521,488 cells, and over 300 cycles of random inputs after a reset, Icarus gave
+the same values on those outputs for the cone as for the whole part.
 
 In Icarus every net and flop starts at x and ``rst_ni`` is low from the first clock edge, with all
 inputs at zero. Verilator is two-state, so the test runs there from random initial state, as

@@ -13,8 +13,7 @@ Features not in this build
    * - Item
      - Reason
    * - ``make pnr``, ``make gate``
-     - Not complete. Only the B cache directory (``bcache_tags``) is laid out, and it meets every
-       check (``make pnr UNIT=bcache_tags``, README). Four of the 63 pieces in doc/flow.rst are laid
+     - Not complete. Four of the 63 pieces in doc/flow.rst are laid
        out and meet every check (``bcache_tags``, ``mac_int8``, ``fma_fp32``,
        ``spmv_unit_idx_req``). The first layout of the read engine port did not finish (Read engine
        port layout, below). The other pieces within the limit have not been run, about 64 hours on
