@@ -252,7 +252,7 @@ PNR_PINS := PLACE_PINS_ARGS="-min_distance 1 -min_distance_in_tracks"
 PNR_FLOW_bcache_fill := $(PNR_PINS) CORE_UTILIZATION=12
 # the 48 register file macros of the read port left no routing room between them at 40% (global
 # routing overflow); the second attempt takes a quarter of the die for cells and wider macro halos
-PNR_FLOW_rd_engine_port := $(PNR_PINS) CORE_UTILIZATION=25 MACRO_PLACE_HALO="8 8"
+PNR_FLOW_rd_engine_port := $(PNR_PINS) CORE_UTILIZATION=25 MACRO_PLACE_HALO="4 4"
 PNR_FLOW_rd_engine_client := $(PNR_PINS) CORE_UTILIZATION=12
 PNR_FLOW_block_issue := $(PNR_PINS) CORE_UTILIZATION=12
 PNR_FLOW_wr_engine_ingress := $(PNR_PINS) CORE_UTILIZATION=15
