@@ -22,7 +22,7 @@ LINT_BUILDS := $(foreach c,$(COMMON_CELLS),$(c):-) \
                $(if $(TOP_LIST),irz_spgemm_top:$(TOP_LIST))
 ELAB_BUILDS := $(if $(TOP_LIST),irz_spgemm_top:$(TOP_LIST),$(LINT_BUILDS))
 
-.PHONY: help lint elab test test-unit perf coverage mutants model synth pnr gate gate-cells gate-reset gate-test clean
+.PHONY: help lint elab test test-unit perf coverage mutants model synth pnr gate gate-reset gate-test clean
 
 help:
 	@echo "targets: lint elab test test-unit UNIT=<name> perf coverage mutants model synth TOP=<module> pnr [UNIT=<name>] gate clean"
@@ -289,14 +289,17 @@ pnr-one-%:
 # irz_gate_array, the module that unpacks its flat ports
 # dv/gate/synth.sh synthesizes the top in parts, GATE_SYNTH_JOBS at a time, because one yosys run
 # maps its modules one after another and the parts take about 8,700 s of cpu time together
-# both simulators read the netlist with every cell replaced by its liberty function (gates.v),
-# which takes half the memory of one module per cell in icarus
+# both simulators read the netlist with every cell replaced by its liberty function
+# (dv/gate/cells.py), which takes half the memory of one module per cell in icarus
 GATE_DIR = $(abspath $(BUILD)/pnr-gate)
 GATE_LIBS = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_TT_nldm_2*.lib*)
 GATE_MACROS = $(wildcard dv/unit/common_macros/fake*.sv)
 GATE_TEST ?= spmv_hand_fp32_4x4
 GATE_JOBS ?= 1
-GATE_MEMORY ?= 7340032
+# verilator takes about 9 GB to convert irz_scale, the largest part
+GATE_MEMORY ?= 12582912
+GATE_ARRAY_SED = -e '/^ *irz_block_array \#(/,/^ *) u_block_array (/c\  irz_gate_array u_block_array (' \
+  -e 's/^\( *\)irz_block_array /\1irz_gate_array /'
 
 gate:
 	@[ -n "$(FLOW_HOME)" ] || { echo "FLOW_HOME is not set"; exit 1; }
@@ -305,17 +308,8 @@ gate:
 	dv/gate/synth.sh $(GATE_DIR) $(GATE_DIR)/synth.v $$files > $(GATE_DIR)/synth.log 2>&1 || \
 	  { echo "FAIL  gate synthesis ($(GATE_DIR)/synth.log)"; exit 1; }
 	@awk '{ sub("cells=", "", $$3); cells += $$3 } END { print "PASS  gate synthesis, " cells " cells" }' $(GATE_DIR)/parts.txt
-	@sed -e '/^ *irz_block_array #(/,/^ *) u_block_array (/c\  irz_gate_array u_block_array (' \
-	  -e 's/^\( *\)irz_block_array /\1irz_gate_array /' $(GATE_DIR)/synth.v > $(GATE_DIR)/netlist.v
+	@sed $(GATE_ARRAY_SED) $(GATE_DIR)/synth.v > $(GATE_DIR)/netlist.v
 	@$(MAKE) -s -k gate-reset gate-test
-
-gate-cells:
-	@[ -n "$(FLOW_HOME)" ] || { echo "FLOW_HOME is not set"; exit 1; }
-	@[ -s $(GATE_DIR)/netlist.v ] || { echo "no gate netlist $(GATE_DIR)/netlist.v"; exit 1; }
-	@if [ ! $(GATE_DIR)/gates.v -nt $(GATE_DIR)/netlist.v ] || [ dv/gate/cells.py -nt $(GATE_DIR)/gates.v ]; then \
-	  $(PYTHON) dv/gate/cells.py $(GATE_DIR)/netlist.v $(GATE_DIR)/gates.v $(GATE_LIBS) > $(GATE_DIR)/cells.log 2>&1 || \
-	    { rm -f $(GATE_DIR)/gates.v; cat $(GATE_DIR)/cells.log; exit 1; }; \
-	fi
 
 # the reset check simulates in icarus only the cells and instances that can reach a control output
 # through any number of cycles (dv/gate/cone.py), because the whole netlist needs more memory than
@@ -341,24 +335,45 @@ gate-reset:
 	if grep -qx PASS $(GATE_DIR)/reset.log && ! grep -q FAIL $(GATE_DIR)/reset.log; then echo "PASS  gate reset"; \
 	else echo "FAIL  gate reset ($(GATE_DIR)/reset.log)"; exit 1; fi
 
-# verilator builds every synthesized part as a hierarchical block of its own and takes the rtl of
-# the block array as it is; GATE_JOBS parts are built at once (1), because the largest needs about
-# 7 GB on its own
+# verilator builds every part that holds no other part as a library of its own (--lib-create), from
+# that part's netlist alone, so that no step reads the whole netlist; the wrapper module of a library
+# takes the name of its part, and the test build links the libraries to the gates of the two parts
+# that hold others, the rtl of the block array and the testbench
+GATE_OUTER = irz_gate_top irz_spmv_path
+GATE_LEAVES = $(filter-out $(GATE_OUTER),$(shell awk '{ print $$2 }' $(GATE_DIR)/parts.txt 2> /dev/null))
+GATE_VERILATOR = verilator -Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-assign unique \
+  --preproc-token-limit 1000000 --output-split 20000
+gate_netlist = $(GATE_DIR)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
+
+gate-lib-%:
+	@[ -s $(call gate_netlist,$*) ] || { echo "FAIL  gate library $* (no netlist)"; exit 1; }
+	@lib=$(GATE_DIR)/lib/$*; \
+	if [ ! $$lib/lib$*.a -nt $(call gate_netlist,$*) ] || [ dv/gate/cells.py -nt $$lib/lib$*.a ]; then \
+	  rm -rf $$lib; mkdir -p $$lib; ulimit -v $(GATE_MEMORY); \
+	  { $(PYTHON) dv/gate/cells.py $(call gate_netlist,$*) $$lib/gates.v $(GATE_LIBS) && \
+	    $(GATE_VERILATOR) --cc --build --lib-create $* --top-module $* --Mdir $$lib \
+	      -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 $$lib/gates.v $(GATE_MACROS); } > $$lib.log 2>&1 || \
+	  { rm -f $$lib/lib$*.a; echo "FAIL  gate library $* ($$lib.log)"; exit 1; }; \
+	fi
+
 gate-test:
-	@$(MAKE) -s gate-cells || { echo "FAIL  gate test $(GATE_TEST) (no gate netlist)"; exit 1; }
-	@line="$$(grep -E '^$(GATE_TEST)( |$$)' dv/tests/top_tests.txt)"; [ -n "$$line" ] || { echo "no test $(GATE_TEST)"; exit 1; }; \
-	{ echo '`verilator_config'; \
-	  awk '$$2 != "irz_gate_top" { print "hier_block -module \"" $$2 "\"" }' $(GATE_DIR)/parts.txt | sort -u; \
-	} > $(GATE_DIR)/parts.vlt; \
+	@[ -n "$(FLOW_HOME)" ] || { echo "FLOW_HOME is not set"; exit 1; }
+	@grep -qE '^$(GATE_TEST)( |$$)' dv/tests/top_tests.txt || { echo "no test $(GATE_TEST)"; exit 1; }
+	@[ -n "$(GATE_LEAVES)" ] || { echo "FAIL  gate test $(GATE_TEST) (no gate netlist)"; exit 1; }
+	@$(MAKE) -s -k -j $(GATE_JOBS) $(addprefix gate-lib-,$(GATE_LEAVES)) || \
+	  { echo "FAIL  gate test $(GATE_TEST) (part libraries)"; exit 1; }
+	@mkdir -p $(GATE_DIR)/test; \
+	sed $(GATE_ARRAY_SED) $(foreach part,$(GATE_OUTER),$(call gate_netlist,$(part))) > $(GATE_DIR)/test/outer.v; \
+	line="$$(grep -E '^$(GATE_TEST)( |$$)' dv/tests/top_tests.txt)"; \
 	files="$$($(PYTHON) dv/run_tests.py --list-files rtl/common.f rtl/arith/irz_block_array.f dv/gate/files.f)"; \
 	ulimit -v $(GATE_MEMORY); \
-	verilator --binary --timing --hierarchical -Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-assign unique \
-	  --preproc-token-limit 1000000 \
-	  -j $(GATE_JOBS) --top-module irz_gate_tb --Mdir $(GATE_DIR)/obj -o irz_gate_tb \
-	  -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 --output-split 20000 \
-	  $(GATE_DIR)/parts.vlt $(GATE_DIR)/gates.v $(GATE_MACROS) $$files \
-	  > $(GATE_DIR)/test_build.log 2>&1 || { echo "FAIL  gate test build ($(GATE_DIR)/test_build.log)"; exit 1; }; \
-	$(GATE_DIR)/obj/irz_gate_tb +verilator+rand+reset+2 $${line#* } > $(GATE_DIR)/test.log 2>&1; \
+	{ $(PYTHON) dv/gate/cells.py $(GATE_DIR)/test/outer.v $(GATE_DIR)/test/gates.v $(GATE_LIBS) && \
+	  $(GATE_VERILATOR) --binary --timing -j $(GATE_JOBS) --top-module irz_gate_tb --Mdir $(GATE_DIR)/test \
+	    -o irz_gate_tb -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 $(GATE_DIR)/test/gates.v \
+	    $(foreach part,$(GATE_LEAVES),$(GATE_DIR)/lib/$(part)/$(part).sv $(GATE_DIR)/lib/$(part)/lib$(part).a) \
+	    $(GATE_MACROS) $$files; } > $(GATE_DIR)/test_build.log 2>&1 || \
+	  { echo "FAIL  gate test build ($(GATE_DIR)/test_build.log)"; exit 1; }; \
+	$(GATE_DIR)/test/irz_gate_tb +verilator+rand+reset+2 $${line#* } > $(GATE_DIR)/test.log 2>&1; \
 	if [ "$$(grep -v '^- \|^$$' $(GATE_DIR)/test.log | tail -1)" = PASS ]; then echo "PASS  gate test $(GATE_TEST)"; \
 	else echo "FAIL  gate test $(GATE_TEST) ($(GATE_DIR)/test.log)"; exit 1; fi
 

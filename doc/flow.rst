@@ -1413,11 +1413,12 @@ Checks
        is known at the end of reset and in each of the 32 cycles after it
    * - top-level test (``make gate-test``)
      - Verilator
-     - ``gates.v``, the RAM macro models and the block array RTL
+     - the gates of every part, the RAM macro models and the block array RTL
      - the test ``GATE_TEST`` of ``dv/tests/top_tests.txt`` (``spmv_hand_fp32_4x4`` by default)
        prints ``PASS`` with the testbench ``dv/gate/irz_gate_tb.sv``
 
-Both simulators read ``gates.v``, which ``dv/gate/cells.py`` writes from the netlist. Each standard
+Both simulators read the netlist as ``dv/gate/cells.py`` writes it (``gates.v``), Icarus the cone
+of the control outputs as one file and Verilator one part at a time. Each standard
 cell instance is replaced by the function of its outputs from the typical-corner RVT liberty files
 of the kit, as continuous assignments on the netlist's own nets, and each flop by an always block on
 a register named after the instance. Nets, connections and flops are those of the netlist, and a
@@ -1441,9 +1442,17 @@ the same values on those outputs for the cone as for the whole part.
 
 In Icarus every net and flop starts at x and ``rst_ni`` is low from the first clock edge, with all
 inputs at zero. Verilator is two-state, so the test runs there from random initial state, as
-``make test`` does. Each part of the table above is a hierarchical block of its own (``parts.vlt``),
-and ``GATE_JOBS`` parts (1) are converted and compiled at once. Every simulator step runs under a
-virtual memory limit of ``GATE_MEMORY`` kB (7,340,032), and a step that exceeds it fails the check.
+``make test`` does. Every part that holds no other part (all but ``irz_gate_top`` and
+``irz_spmv_path``) is converted and compiled from its own netlist as a Verilator library
+(``--lib-create``) in ``lib/<part>/``, and ``GATE_JOBS`` parts (1) are built at once. The library's
+wrapper module takes the name of the part and evaluates the part on every change of its inputs, so
+paths from inputs to outputs settle within the time step, and on every change of ``clk_i`` or
+``rst_ni``. The test build then reads the gates of ``irz_gate_top`` and ``irz_spmv_path``, the
+wrappers, the block array RTL and the testbench, and links the libraries, so that no step reads
+more than one large part. Every simulator step runs under a virtual memory limit of
+``GATE_MEMORY`` kB (12,582,912), and a step that exceeds it fails the check. The limit is set by
+``irz_scale``, whose conversion needs about 9 GB at the 7.7 kB per cell measured on
+``irz_rd_engine``.
 The gate testbench uses the host and memory models of ``dv/tb/`` and checks that the AXI and APB
 control outputs stay low in reset. It leaves out the cover points and the probes of ``dv/tb/``,
 which reach into the RTL hierarchy. With the RTL of ``irz_gate_top`` in place of the netlist, the
@@ -1479,9 +1488,9 @@ earlier run:
 
 Scaled to the whole netlist, the Icarus compile needs more memory than the machine has (23 GB).
 On the netlist of the table above, ``make gate-reset`` failed when ``iverilog`` ran out of memory at
-the limit (7.3 GB resident, 3 min 43 s for the target). ``make gate-test`` failed the same way after
-78 s, because the first pass of the hierarchical build reads and links the whole netlist before it
-hands each part to a build of its own. With empty modules in place of the parts,
+the limit (7.3 GB resident, 3 min 43 s for the target). ``make gate-test``, then a hierarchical
+Verilator build, failed the same way after 78 s, because its first pass reads and links the whole
+netlist before it hands each part to a build of its own. With empty modules in place of the parts,
 ``make gate-test`` built and ran the testbench on the gates of ``irz_gate_top`` and failed the test,
 as it must.
 
