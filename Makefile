@@ -314,7 +314,8 @@ gate:
 # the reset check simulates in icarus only the cells and instances that can reach a control output
 # through any number of cycles (dv/gate/cone.py), because the whole netlist needs more memory than
 # the machine has; icarus reads the block array as the word-level verilog that yosys writes from
-# its rtl, and every step runs under GATE_MEMORY kB of virtual memory
+# its rtl, and every step runs under GATE_MEMORY kB of virtual memory; each combinational cell
+# becomes a user-defined primitive, which takes icarus about 0.6 times the memory of an assignment
 GATE_CONTROL = irq_o,rd_ar_valid_o,rd_r_ready_o,wr_aw_valid_o,wr_w_valid_o,wr_b_ready_o,pready_o,pslverr_o
 
 gate-reset:
@@ -323,7 +324,7 @@ gate-reset:
 	@ulimit -v $(GATE_MEMORY); \
 	$(PYTHON) dv/gate/cone.py $(GATE_DIR)/netlist.v $(GATE_DIR)/reset_netlist.v irz_gate_top $(GATE_CONTROL) \
 	  --libs $(GATE_LIBS) --boxes dv/gate/irz_gate_array.sv $(GATE_MACROS) > $(GATE_DIR)/cone.log 2>&1 && \
-	$(PYTHON) dv/gate/cells.py $(GATE_DIR)/reset_netlist.v $(GATE_DIR)/reset_gates.v $(GATE_LIBS) >> $(GATE_DIR)/cone.log 2>&1 || \
+	$(PYTHON) dv/gate/cells.py --primitives $(GATE_DIR)/reset_netlist.v $(GATE_DIR)/reset_gates.v $(GATE_LIBS) >> $(GATE_DIR)/cone.log 2>&1 || \
 	  { echo "FAIL  gate reset ($(GATE_DIR)/cone.log)"; exit 1; }
 	@files="$$($(PYTHON) dv/run_tests.py --list-files rtl/common.f rtl/arith/irz_block_array.f) dv/gate/irz_gate_array.sv"; \
 	yosys -q -l $(GATE_DIR)/array.log -p "$(ELAB_READ) $$files --top irz_gate_array; proc; opt_clean; bwmuxmap; \

@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
-"""usage: cells.py <netlist in> <netlist out> <liberty files>"""
+"""usage: cells.py [--primitives] <netlist in> <netlist out> <liberty files>"""
 
 import gzip
+import itertools
 import re
 import sys
 
@@ -102,7 +103,42 @@ def flop_lines(instance, flop, nets):
     return lines, outputs
 
 
-def replace(cell, instance, nets):
+def primitive_table(function, inputs):
+    """rows of a combinational primitive: every pattern of 0, 1 and ? whose completions all give
+    one value and that no further ? keeps at that value, so an x input leaves the output known
+    wherever the function does not depend on it"""
+    code = compile(expression(function, {name: name for name in inputs}), function, "eval")
+    values = {}
+    for pattern in itertools.product("01?", repeat=len(inputs)):
+        free = [position for position, value in enumerate(pattern) if value == "?"]
+        if not free:
+            values[pattern] = eval(code, {}, dict(zip(inputs, map(int, pattern)))) & 1
+            continue
+        position = free[0]
+        low = values[pattern[:position] + ("0",) + pattern[position + 1:]]
+        high = values[pattern[:position] + ("1",) + pattern[position + 1:]]
+        values[pattern] = low if low == high else None
+    rows = []
+    for pattern, value in values.items():
+        if value is None:
+            continue
+        widened = (pattern[:position] + ("?",) + pattern[position + 1:]
+                   for position, entry in enumerate(pattern) if entry != "?")
+        if all(values[wider] is None for wider in widened):
+            rows.append(f"    {' '.join(pattern)} : {value};")
+    return rows
+
+
+def primitive(cell_name, pin_name, function, inputs):
+    name = f"irz_{cell_name}_{pin_name}"
+    lines = [f"primitive {name} ({pin_name}, {', '.join(inputs)});", f"  output {pin_name};",
+             f"  input {', '.join(inputs)};", "  table"]
+    lines += primitive_table(function, inputs)
+    lines += ["  endtable", "endprimitive"]
+    return name, lines
+
+
+def replace(cell, instance, nets, primitives=None):
     lines = []
     states = {}
     if cell["ff"]:
@@ -111,16 +147,29 @@ def replace(cell, instance, nets):
         if pin.get("direction") != "output" or name not in nets:
             continue
         function = pin["function"].strip()
-        value = states.get(function) or expression(function, {**nets, **states})
-        lines.append(f"  assign {nets[name]} = {value};")
+        inputs = sorted(set(NAME.findall(function)), key=function.index)
+        if primitives is None or states or not inputs:
+            value = states.get(function) or expression(function, {**nets, **states})
+            lines.append(f"  assign {nets[name]} = {value};")
+            continue
+        key = (cell["name"], name)
+        if key not in primitives:
+            primitives[key] = primitive(cell["name"], name, function, inputs)
+        connected = ", ".join(nets.get(pin_name, "1'bx") for pin_name in inputs)
+        lines.append(f"  {primitives[key][0]} ({nets[name]}, {connected});")
     return lines
 
 
 def main():
-    source, target, libraries = sys.argv[1], sys.argv[2], sys.argv[3:]
+    arguments = sys.argv[1:]
+    primitives = {} if arguments[0] == "--primitives" else None
+    if primitives is not None:
+        arguments = arguments[1:]
+    source, target, libraries = arguments[0], arguments[1], arguments[2:]
     cells = {}
     for library in libraries:
         for name, cell in read_cells(library).items():
+            cell["name"] = name
             cells.setdefault(name, cell)
 
     replaced = 0
@@ -141,8 +190,10 @@ def main():
                     sys.exit(f"cannot read connection {line.strip()} of {match.group(2)}")
                 if connection.group(2).strip():
                     nets[connection.group(1)] = connection.group(2).strip() + " "
-            output.write("\n".join(replace(cells[match.group(1)], match.group(2), nets)) + "\n")
+            output.write("\n".join(replace(cells[match.group(1)], match.group(2), nets, primitives)) + "\n")
             replaced += 1
+        for _, lines in (primitives or {}).values():
+            output.write("\n".join(lines) + "\n")
     print(f"{replaced} cells replaced by their liberty functions in {target}")
 
 
