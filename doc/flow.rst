@@ -665,7 +665,7 @@ by the cell count, for four cores, and at least 10 minutes.
      - 1
      - 6,191
      - 25 min
-     - not yet run
+     - laid out
    * -
      - ``bcache_deliver``
      - 1
@@ -689,7 +689,7 @@ by the cell count, for four cores, and at least 10 minutes.
      - 4
      - 16,466
      - 1.2 h
-     - first attempt stopped in global routing with congestion
+     - first attempt stopped in global routing with congestion, second not run
    * -
      - ``rd_engine_client``
      - 20
@@ -719,7 +719,7 @@ by the cell count, for four cores, and at least 10 minutes.
      - 4
      - 4,794
      - 20 min
-     - not yet run
+     - laid out
    * - ``irz_scale``
      - ``spmv_scale``
      - 1
@@ -1199,9 +1199,13 @@ Layout results
 ~~~~~~~~~~~~~~
 
 ``syn/pnr_table.py`` prints the figures below, cells and area without fill and tap cells. The
-tag array was laid out on four cores and the other pieces on two. The FP32 lane took longer than its
-estimate of 45 minutes on four cores, and its detailed routing used little more than one core. The
-index request stage of the SpMV unit was laid out with its pins one track apart.
+tag array, the fill stage of the B cache and the operand issue stage were laid out on four cores
+and the other pieces on two. The FP32 lane took longer than its estimate of 45 minutes on four
+cores, and its detailed routing used little more than one core. The index request stage of the
+SpMV unit was laid out with its pins one track apart, and the fill stage and the issue stage with
+their pins one track apart at 12%. The last two rows were laid out with the port delays taken from
+the clock arrival at a flop of the piece, and the four above them with the delays taken from the
+ideal clock edge (Port delays, above). Neither run needed more than 4.7 GB.
 
 .. list-table::
    :header-rows: 1
@@ -1246,6 +1250,22 @@ index request stage of the SpMV unit was laid out with its pins one track apart.
      - 0
      - 0
      - 32 min
+   * - ``bcache_fill``
+     - 4,301
+     - 564.7
+     - +1,373.9, +1,526.0
+     - +12.2, +8.2
+     - 0
+     - 0
+     - 31 min
+   * - ``block_issue``
+     - 5,739
+     - 809.3
+     - +912.6, +1,496.2
+     - +34.0, +26.5
+     - 0
+     - 0
+     - 40 min
 
 In the final constraints of each piece in the table, every port except ``clk_i`` carries its own
 minimum and maximum delay, ``rst_ni`` included. The first runs of ``block_issue`` and
@@ -1253,7 +1273,10 @@ minimum and maximum delay, ``rst_ni`` included. The first runs of ``block_issue`
 of ``bcache_fill`` at 3% was stopped in detailed routing for its memory. The first layout of
 ``rd_engine_port`` (48 ``fakeregfile_32x46`` macros at 43% utilization) stopped in global routing
 with congestion after 30 extra iterations, and clock tree synthesis left one hold violation of
--81.3 ps at a flop fed straight from the ports. ``make pnr`` does not yet
+-81.3 ps at a flop fed straight from the ports. For the second attempt the piece gets 25% and a
+macro halo of 4 um. A run with a halo of 8 um stopped in macro placement after 2 minutes, because
+the 48 macros with that halo did not leave room for the cells, and the second attempt has not run
+since. ``make pnr`` does not yet
 pass, because most pieces have not been run, eight pieces are above the limit and the logic outside
 the pieces is not laid out.
 

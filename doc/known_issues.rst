@@ -13,8 +13,8 @@ Features not in this build
    * - Item
      - Reason
    * - ``make pnr``, ``make gate``
-     - Not complete. Four of the 63 pieces in doc/flow.rst are laid
-       out and meet every check (``bcache_tags``, ``mac_int8``, ``fma_fp32``,
+     - Not complete. Six of the 63 pieces in doc/flow.rst are laid out and meet every check
+       (``bcache_tags``, ``bcache_fill``, ``mac_int8``, ``fma_fp32``, ``block_issue``,
        ``spmv_unit_idx_req``). The first layout of the read engine port did not finish (Read engine
        port layout, below). The other pieces within the limit have not been run, about 64 hours on
        four cores one after another. The netlist of the top at ``IrzTestCfg`` is synthesized in parts by
@@ -167,8 +167,9 @@ Weaknesses
        wire in a die of about 7,650 um2), in 1 h 38 min of global routing on 4 cores. Before that,
        clock tree synthesis left one hold violation of -81.3 ps at ``r_valid_q``, whose inputs come
        straight from the ports at the SDC's 20 ps minimum input delay while the flop's clock arrives
-       after the tree's insertion delay. A second attempt, with a larger die for this piece, has not
-       run.
+       after the tree's insertion delay. The port delays now count from the clock arrival at a flop
+       of the piece (doc/flow.rst, Port delays), which removes that kind of violation. A second
+       attempt at 25% with a macro halo of 4 um has not run.
    * - Paths between units
      - Every unit is synthesized alone with 560 ps input and output budgets. Many valid outputs are
        gated by the kill or flush input, the top routes the SPMM channels through multiplexers
