@@ -1458,7 +1458,14 @@ macro and instance that can reach one of them through any number of cells and fl
 the netlist cannot change a control output in any cycle, so the check is the same as on the whole
 netlist. The script follows single bits through the hierarchy of the netlist. A module with several
 instances keeps the union of what its kept instances need, and a kept black box (a RAM macro or the
-block array) needs all of its inputs. ``cells.py`` then writes ``reset_gates.v`` from the cone. On
+block array) needs all of its inputs. ``cells.py --primitives`` then writes ``reset_gates.v`` from
+the cone, with every combinational cell as an instance of a user-defined primitive made from its
+liberty function. A row of the primitive's table holds 0, 1 or ? for each input, and the table
+lists every row whose output does not change for any value of its ? inputs, so an x input leaves
+the output known where the function does not depend on that input. An assignment of the same
+function can give x there, and takes Icarus about 1.6 times the memory (401 MB against 256 MB for
+the cone of ``irz_rd_engine`` below, with the same outputs over 300 cycles of random inputs). Flops
+stay always blocks as in ``gates.v``. On
 ``irz_rd_engine`` alone, the cone of its idle, request ready, response valid and error valid outputs
 held 49,740 of its 521,488 cells, and over 300 cycles of random inputs after a reset, Icarus gave
 the same values on those outputs for the cone as for the whole part.
