@@ -725,7 +725,7 @@ by the cell count, for four cores, and at least 10 minutes.
      - 1
      - 9,681
      - 40 min
-     - not yet run
+     - first attempt missed hold at BC by 0.8 ps
    * -
      - ``spmv_ywrite``
      - 1
@@ -1203,9 +1203,16 @@ tag array, the fill stage of the B cache and the operand issue stage were laid o
 and the other pieces on two. The FP32 lane took longer than its estimate of 45 minutes on four
 cores, and its detailed routing used little more than one core. The index request stage of the
 SpMV unit was laid out with its pins one track apart, and the fill stage and the issue stage with
-their pins one track apart at 12%. The last two rows were laid out with the port delays taken from
-the clock arrival at a flop of the piece, and the four above them with the delays taken from the
-ideal clock edge (Port delays, above). Neither run needed more than 4.7 GB.
+their pins one track apart at 12%. The scaling stage was laid out on three cores with its pins
+one track apart. The last three rows were laid out with the port delays taken from the clock
+arrival at a flop of the piece, and the four above them with the delays taken from the ideal clock
+edge (Port delays, above). None of the three runs needed more than 5.5 GB.
+
+The scaling stage misses hold at BC by 0.8 ps, on the path from ``read_addr_q`` of its pending
+queue to the read address of one ``fakeregfile_32x46`` macro. The macro's hold time is 50 ps and
+its clock arrives 38 ps after the flop's. Hold repair had already put a buffer on the path, and
+routing took back the last picosecond. For the second attempt, ``PNR_FLOW_spmv_scale`` keeps a hold
+margin of 20 ps in repair (``HOLD_SLACK_MARGIN``), which has not run yet.
 
 .. list-table::
    :header-rows: 1
@@ -1266,6 +1273,14 @@ ideal clock edge (Port delays, above). Neither run needed more than 4.7 GB.
      - 0
      - 0
      - 40 min
+   * - ``spmv_scale`` (missed)
+     - 14,168
+     - 2,943.4
+     - +657.2, +1,151.6
+     - +31.6, -0.8
+     - 0
+     - 0
+     - 71 min
 
 In the final constraints of each piece in the table, every port except ``clk_i`` carries its own
 minimum and maximum delay, ``rst_ni`` included. The first runs of ``block_issue`` and

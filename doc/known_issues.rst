@@ -170,6 +170,11 @@ Weaknesses
        after the tree's insertion delay. The port delays now count from the clock arrival at a flop
        of the piece (doc/flow.rst, Port delays), which removes that kind of violation. A second
        attempt at 25% with a macro halo of 4 um has not run.
+   * - Scaling stage layout
+     - The first layout of ``irz_spmv_scale`` at ``IrzTestCfg`` (``make pnr UNIT=spmv_scale``)
+       routes every net without a DRC violation and meets setup, but misses hold at BC by 0.8 ps on
+       one path from a flop of the pending queue to the read address of a register file macro.
+       The second attempt, with a 20 ps hold margin in repair, has not run.
    * - Paths between units
      - Every unit is synthesized alone with 560 ps input and output budgets. Many valid outputs are
        gated by the kill or flush input, the top routes the SPMM channels through multiplexers

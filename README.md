@@ -172,10 +172,12 @@ piece's reports:
 | irz_spmv_unit_idx_req (index requests of a SpMV unit) | 5,250 | 615.2 | +633.9 / +1,279.3 | +4.9 / +5.5 | 0 | 0 | `make pnr UNIT=spmv_unit_idx_req` (32 min with 2 cores) |
 | irz_bcache_fill (B cache fill stage) | 4,301 | 564.7 | +1,373.9 / +1,526.0 | +12.2 / +8.2 | 0 | 0 | `make pnr UNIT=bcache_fill` (31 min with 4 cores) |
 | irz_block_issue (operand issue of a block unit) | 5,739 | 809.3 | +912.6 / +1,496.2 | +34.0 / +26.5 | 0 | 0 | `make pnr UNIT=block_issue` (40 min with 4 cores) |
+| irz_spmv_scale (SpMV scaling stage), missed | 14,168 | 2,943.4 | +657.2 / +1,151.6 | +31.6 / **-0.8** | 0 | 0 | `make pnr UNIT=spmv_scale` (71 min with 3 cores) |
 
-The last two rows were laid out with the port delays counted from the clock arrival at a flop of
-the piece, and the four above them with the delays counted from the ideal clock edge, which is
-stricter for hold at the ports (doc/flow.rst). The other 57 pieces of the plan in doc/flow.rst have
+The scaling stage misses hold at BC by 0.8 ps on one path from a flop to a register file macro
+(doc/known_issues.rst). The last three rows were laid out with the port delays counted from the
+clock arrival at a flop of the piece, and the four above them with the delays counted from the ideal clock edge, which is
+stricter for hold at the ports (doc/flow.rst). The other 56 pieces of the plan in doc/flow.rst have
 no layout yet, and the first layout of the read engine port stopped in global routing with
 congestion (doc/known_issues.rst). `make gate` synthesizes the top at `IrzTestCfg` in
 parts (5,123,813 cells), with the block array kept as RTL because its four block units map to about
