@@ -1317,7 +1317,7 @@ Synthesis by parts
 ``dv/gate/synth.sh`` synthesizes the netlist in parts, with ``syn/config.mk`` and the flow's own
 synthesis script. One Yosys run maps its modules one after another on one core, and the slang
 frontend gives every instance a module of its own (1,037 in ``irz_gate_top``). The parts below took
-8,682 s of CPU time together, and the longest (``irz_scale``) 2,651 s, so a single run of the whole
+9,360 s of CPU time together, and the longest (``irz_scale``) 2,815 s, so a single run of the whole
 top takes several times as long as the parts run three at a time.
 
 The flow first reads ``irz_gate_top`` once with ``SYNTH_BLACKBOXES = irz_block_array``.
@@ -1339,99 +1339,114 @@ time fails the target.
      - Wall time (s)
    * - ``irz_scale``
      - ``u_spmv_path.u_scale``
-     - 1,135,821
-     - 2,651
-     - 6,146
-   * - ``irz_accum``
-     - ``u_accum``
-     - 909,995
-     - 619
-     - 2,117
+     - 1,141,267
+     - 2,815
+     - 2,905
    * - ``irz_vec_unit``
      - ``u_vec_unit``
-     - 586,646
-     - 1,487
-     - 3,961
+     - 586,840
+     - 1,600
+     - 1,611
    * - ``irz_rd_engine``
      - ``u_rd_engine``
      - 521,680
-     - 823
-     - 1,715
+     - 870
+     - 891
+   * - ``irz_accum``
+     - ``u_accum``
+     - 909,995
+     - 803
+     - 843
    * - ``irz_convert``
      - ``u_convert``
-     - 416,239
-     - 700
-     - 1,662
+     - 416,320
+     - 717
+     - 813
    * - ``irz_meta_fetch``
      - ``u_meta_fetch``
-     - 323,174
-     - 576
-     - 1,416
-   * - ``irz_spmv_gather``
-     - ``u_spmv_path.u_gather``
-     - 269,081
-     - 269
-     - 449
+     - 323,193
+     - 582
+     - 653
    * - ``irz_bcache``
      - ``u_bcache``
      - 144,131
-     - 341
-     - 553
+     - 382
+     - 409
+   * - ``irz_cmd_proc``
+     - ``u_cmd_proc``
+     - 105,799
+     - 297
+     - 295
+   * - ``irz_spmv_gather``
+     - ``u_spmv_path.u_gather``
+     - 267,601
+     - 270
+     - 293
    * - ``irz_gemm_feed``
      - ``u_gemm_feed``
      - 108,685
-     - 160
-     - 200
-   * - ``irz_cmd_proc``
-     - ``u_cmd_proc``
-     - 106,506
-     - 239
-     - 256
+     - 143
+     - 146
+   * - ``irz_spmv_unit_0``
+     - ``u_spmv_path.gen_unit[0].u_unit``
+     - 89,716
+     - 135
+     - 139
+   * - ``irz_spmv_unit_1``
+     - ``u_spmv_path.gen_unit[1].u_unit``
+     - 89,225
+     - 135
+     - 138
+   * - ``irz_spmv_unit_2``
+     - ``u_spmv_path.gen_unit[2].u_unit``
+     - 89,682
+     - 133
+     - 136
    * - ``irz_spmm_gather``
      - ``u_spmm_gather``
-     - 106,175
-     - 135
-     - 174
-   * - ``irz_spmv_unit_0`` to ``_3``
-     - ``u_spmv_path.gen_unit[0]`` to ``[3]``
-     - 89,225 to 89,716 each
-     - 102 to 127 each
-     - 109 to 164 each
+     - 106,368
+     - 132
+     - 130
+   * - ``irz_spmv_unit_3``
+     - ``u_spmv_path.gen_unit[3].u_unit``
+     - 89,675
+     - 117
+     - 120
    * - ``irz_wr_engine``
      - ``u_wr_engine``
      - 62,535
+     - 102
      - 104
-     - 123
    * - ``irz_out_asm``
      - ``u_out_asm``
      - 44,417
-     - 63
-     - 73
+     - 60
+     - 64
    * - ``irz_spmm_src``
      - ``u_spmm_src``
      - 22,531
-     - 36
      - 40
-   * - ``irz_spmv_path``
-     - ``u_spmv_path`` around its parts
-     - 2,258
-     - 8
-     - 12
+     - 44
    * - ``irz_gate_top``
      - the top, its reset synchronizer and glue
      - 5,641
      - 17
-     - 21
+     - 20
+   * - ``irz_spmv_path``
+     - ``u_spmv_path`` around its parts
+     - 2,258
+     - 10
+     - 13
    * - all parts
      -
-     - 5,123,813
-     - 8,682
-     - 6,556 (whole script)
+     - 5,127,559
+     - 9,360
+     - about 3,350 (whole script)
 
 The cells count standard cells and macros, without the block array. The CPU time is that of the
 Yosys run of the part, and the wall time runs from the copy of the part to the end of its
-synthesis. The run shared the machine with a layout and other synthesis runs, so the parts of more
-than 100,000 cells got between 29% and 80% of a core. The largest Yosys run (``irz_scale``) peaked at 2.7 GB.
+synthesis. The run shared the machine with a layout and with Verilator builds. In an earlier run
+the largest Yosys run (``irz_scale``) peaked at 2.7 GB.
 
 Checks
 ~~~~~~
@@ -1503,9 +1518,29 @@ control outputs stay low in reset. It leaves out the cover points and the probes
 which reach into the RTL hierarchy. With the RTL of ``irz_gate_top`` in place of the netlist, the
 testbench passes Verilator ``--lint-only``.
 
-Neither check has passed. Both simulators need memory in proportion to the cells, and the netlist
-holds 5,123,813 (``gates.v`` is 519 MB). The figures below were measured on single parts of an
-earlier run:
+Results
+~~~~~~~
+
+``make gate-test`` passes on the netlist of the table above: the test ``spmv_hand_fp32_4x4`` ran
+4,000 cycles on the gates of every part and the RTL of the block array and printed ``PASS``, in
+199 s of simulation at about 20 cycles a second. The target took 87 minutes with ``GATE_JOBS=2``,
+most of it in the 18 part libraries (8.9 GB on disk). The largest, ``irz_scale``, took 1,935 s
+(856 s of conversion and 853 s of C++ build) and 8.0 GB, the most that any step needed. The
+converter keeps its memory while the C++ of its library compiles. Three parts (``irz_spmm_src``,
+``irz_out_asm``, ``irz_gemm_feed``), synthesized in the same way, gave the same outputs cycle by
+cycle over 2,000 cycles of random inputs with resets as a Verilator build of the same netlists
+without libraries.
+
+``make gate-reset`` has not passed. The cone of the control outputs holds 3,049,126 of the
+5,127,559 cells, because data reaches the control outputs in this design: a zero result changes
+the structure of a sparse output, and the contents of the accumulator's RAMs and of the block
+array's operands reach the valid signals of their outputs. With assignments, ``iverilog`` ran out
+of memory at 16 GB after 235 s. With primitives it held 9.8 GB, and after more than 13 minutes of
+CPU time it was still in its ``nodangle`` pass, deleting the duplicate event of each flop's always
+block from the clock's net one at a time. That run was stopped after 20 minutes.
+
+The figures below were measured on single parts of an earlier run, before the cone and the part
+libraries were used:
 
 .. list-table::
    :header-rows: 1
@@ -1531,13 +1566,11 @@ earlier run:
      -
      -
 
-Scaled to the whole netlist, the Icarus compile needs more memory than the machine has (23 GB).
-On the netlist of the table above, ``make gate-reset`` failed when ``iverilog`` ran out of memory at
-the limit (7.3 GB resident, 3 min 43 s for the target). ``make gate-test``, then a hierarchical
-Verilator build, failed the same way after 78 s, because its first pass reads and links the whole
-netlist before it hands each part to a build of its own. With empty modules in place of the parts,
-``make gate-test`` built and ran the testbench on the gates of ``irz_gate_top`` and failed the test,
-as it must.
+With the whole netlist, ``make gate-reset`` failed when ``iverilog`` ran out of memory at a 7 GB
+limit, and a hierarchical Verilator build of the test failed the same way after 78 s, because its
+first pass reads and links the whole netlist before it hands each part to a build of its own. With
+empty modules in place of the parts, ``make gate-test`` built and ran the testbench on the gates of
+``irz_gate_top`` and failed the test, as it must.
 
 Continuous integration
 ----------------------

@@ -17,19 +17,16 @@ Features not in this build
        (``bcache_tags``, ``bcache_fill``, ``mac_int8``, ``fma_fp32``, ``block_issue``,
        ``spmv_unit_idx_req``). The first layout of the read engine port did not finish (Read engine
        port layout, below). The other pieces within the limit have not been run, about 64 hours on
-       four cores one after another. The netlist of the top at ``IrzTestCfg`` is synthesized in parts by
-       ``dv/gate/synth.sh``, 5,123,813 cells without the block array, in 6,556 s with three parts at
-       a time, from the RTL before the gather's directory events were registered per group and the
-       region valid bits were reset. Neither
-       gate check has passed. Both simulators read the netlist with every cell replaced by its
-       liberty function and need memory in proportion to the cells. ``make gate-reset`` fails
-       because ``iverilog`` runs out of memory at the 7 GB limit, and the whole netlist would need
-       about 30 GB (scaled from 653 MB for a 110,000-cell part). ``make gate-test`` fails because
-       the first pass of the hierarchical Verilator build reads the whole netlist and runs out at the
-       same limit. Building each part as a library of its own (``--lib-create``) has not been tried.
-       Most of the cells are datapath that does not shrink with the configuration (irz_scale
-       1,135,821, irz_accum 909,995, irz_vec_unit 586,646). The block array is RTL, not gates, in
-       both checks, because its four block units map to about 5.4 million cells.
+       four cores one after another. The netlist of the top at ``IrzTestCfg`` (5,127,559 cells without
+       the block array, ``make gate``) passes the top-level test ``spmv_hand_fp32_4x4`` in
+       Verilator (``make gate-test``). The reset check (``make gate-reset``) has not passed. Icarus
+       cannot hold the whole netlist, and the cone of the control outputs that the check simulates
+       still holds 3,049,126 cells. On it, ``iverilog`` held 9.8 GB and spent more than 13 minutes
+       of CPU time in its ``nodangle`` pass, which removes the duplicate event of each flop's always
+       block from the clock's net one at a time, so its time grows with the square of the flops.
+       The run was stopped after 20 minutes. One always block per clock and reset in each module,
+       instead of one per flop, has not been tried. The block array is RTL, not gates, in both
+       checks, because its four block units map to about 5.4 million cells.
    * - Layout pieces above the limit
      - Eight pieces are above 40,000 cells at ``IrzTestCfg``: ``spmm_out_pack`` 119,738,
        ``spmm_out_read_c`` 72,597, ``gemm_scan_bfetch`` 72,301, ``gemm_feed_dispatch`` 64,125,

@@ -180,8 +180,13 @@ clock arrival at a flop of the piece, and the four above them with the delays co
 stricter for hold at the ports (doc/flow.rst). The other 56 pieces of the plan in doc/flow.rst have
 no layout yet, and the first layout of the read engine port stopped in global routing with
 congestion (doc/known_issues.rst). `make gate` synthesizes the top at `IrzTestCfg` in
-parts (5,123,813 cells), with the block array kept as RTL because its four block units map to about
-5.4 million cells. It then checks in Icarus that every control output is known after reset and runs
-one top-level test on the netlist in Verilator. Both simulators read the netlist with every
-standard cell replaced by its liberty function (dv/gate/cells.py). Neither check has passed,
-because both simulators run out of memory on the whole netlist (doc/known_issues.rst).
+parts (5,127,559 cells), with the block array kept as RTL because its four block units map to about
+5.4 million cells, and runs two checks on the netlist with every standard cell replaced by its
+liberty function (dv/gate/cells.py). The top-level test `spmv_hand_fp32_4x4` passes in Verilator
+(`make gate-test`, 87 minutes with `GATE_JOBS=2`), with each synthesized part built as a library of
+its own, because no Verilator run can hold the whole netlist on this machine. The reset check runs
+in Icarus on the cone of the control outputs, the 3,049,126 cells and the macros and black boxes
+that can reach them (dv/gate/cone.py), because Icarus cannot hold the whole netlist either.
+The reset check has not passed: on that cone `iverilog` stayed at 9.8 GB for more than 13
+minutes in its netlist cleanup pass, which merges the events of the 3 million flop processes one
+by one, and was stopped (doc/known_issues.rst).
