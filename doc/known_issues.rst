@@ -21,9 +21,10 @@ Features not in this build
        the block array, ``make gate``) passes the top-level test ``spmv_hand_fp32_4x4`` in
        Verilator (``make gate-test``). The reset check (``make gate-reset``) has not passed. Icarus
        cannot hold the whole netlist, and the cone of the control outputs that the check simulates
-       still holds 3,049,126 cells. On it, ``iverilog`` held 9.8 GB and spent more than 13 minutes
-       of CPU time in its ``nodangle`` pass, which removes the duplicate event of each flop's always
-       block from the clock's net one at a time, so its time grows with the square of the flops.
+       still holds 3,049,126 cells. On it, ``iverilog`` held 9.8 GB and was still in its
+       ``nodangle`` pass after more than 13 minutes of CPU time. That pass removes the duplicate
+       event of each flop's always block from the clock's net one at a time, so its time grows with
+       the square of the flops.
        The run was stopped after 20 minutes. One always block per clock and reset in each module,
        instead of one per flop, has not been tried. The block array is RTL, not gates, in both
        checks, because its four block units map to about 5.4 million cells.
