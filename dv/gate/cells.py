@@ -72,35 +72,46 @@ def event(condition, nets):
     return "posedge " + nets[condition]
 
 
-def flop_lines(instance, flop, nets):
+def flop_lines(instance, flop, nets, groups=None):
+    """the state register of a flop, and its always block, or its part of the block that groups
+    every flop of the module with the same events"""
     state = "\\" + instance.lstrip("\\") + ".state "
     next_state = expression(flop["next_state"], nets)
     true, inverse = flop["vars"]
     outputs = {true: state, inverse: f"~{state}"}
     events = [event(flop["clocked_on"], nets)]
     controls = [key for key in ("clear", "preset") if key in flop]
-    if not controls:
-        return [f"  reg {state};", f"  always @({events[0]}) {state} <= {next_state};"], outputs
+    body = [f"    {state} <= {next_state};"]
+    if controls:
+        # an unknown clear or preset makes the state unknown, as the kit's own models do
+        both = {"L": "1'b0", "H": "1'b1"}.get(flop.get("clear_preset_var1"), "1'bx")
+        values = {"clear": "1'b0", "preset": "1'b1"}
+        events += [event(flop[key], nets) for key in controls]
+        selects = [expression(flop[key], nets) for key in controls]
+        if len(controls) == 1:
+            body = [f"    case ({selects[0]})",
+                    f"      1'b0: {state} <= {next_state};",
+                    f"      1'b1: {state} <= {values[controls[0]]};"]
+        else:
+            body = [f"    case ({{{selects[0]}, {selects[1]}}})",
+                    f"      2'b00: {state} <= {next_state};",
+                    f"      2'b10: {state} <= {values[controls[0]]};",
+                    f"      2'b01: {state} <= {values[controls[1]]};",
+                    f"      2'b11: {state} <= {both};"]
+        body += [f"      default: {state} <= 1'bx;", "    endcase"]
+    trigger = " or ".join(events)
+    if groups is None:
+        return [f"  reg {state};", f"  always @({trigger})"] + body, outputs
+    groups.setdefault(trigger, []).extend(body)
+    return [f"  reg {state};"], outputs
 
-    # an unknown clear or preset makes the state unknown, as the kit's own models do
-    both = {"L": "1'b0", "H": "1'b1"}.get(flop.get("clear_preset_var1"), "1'bx")
-    values = {"clear": "1'b0", "preset": "1'b1"}
-    events += [event(flop[key], nets) for key in controls]
-    selects = [expression(flop[key], nets) for key in controls]
-    lines = [f"  reg {state};", f"  always @({' or '.join(events)})"]
-    if len(controls) == 1:
-        lines.append(f"    case ({selects[0]})")
-        lines.append(f"      1'b0: {state} <= {next_state};")
-        lines.append(f"      1'b1: {state} <= {values[controls[0]]};")
-    else:
-        lines.append(f"    case ({{{selects[0]}, {selects[1]}}})")
-        lines.append(f"      2'b00: {state} <= {next_state};")
-        lines.append(f"      2'b10: {state} <= {values[controls[0]]};")
-        lines.append(f"      2'b01: {state} <= {values[controls[1]]};")
-        lines.append(f"      2'b11: {state} <= {both};")
-    lines.append(f"      default: {state} <= 1'bx;")
-    lines.append("    endcase")
-    return lines, outputs
+
+def group_lines(groups):
+    lines = []
+    for trigger, body in groups.items():
+        lines += [f"  always @({trigger}) begin"] + body + ["  end"]
+    groups.clear()
+    return lines
 
 
 def primitive_table(function, inputs):
@@ -138,11 +149,11 @@ def primitive(cell_name, pin_name, function, inputs):
     return name, lines
 
 
-def replace(cell, instance, nets, primitives=None):
+def replace(cell, instance, nets, primitives=None, groups=None):
     lines = []
     states = {}
     if cell["ff"]:
-        lines, states = flop_lines(instance, cell["ff"], nets)
+        lines, states = flop_lines(instance, cell["ff"], nets, groups)
     for name, pin in cell["pins"].items():
         if pin.get("direction") != "output" or name not in nets:
             continue
@@ -172,9 +183,14 @@ def main():
             cell["name"] = name
             cells.setdefault(name, cell)
 
+    # for icarus the flops of a module share one always block per set of events, because its
+    # netlist cleanup removes each duplicate event from the clock net one at a time
+    groups = {} if primitives is not None else None
     replaced = 0
     with open(source) as lines, open(target, "w") as output:
         for line in lines:
+            if groups and line.strip() == "endmodule":
+                output.write("\n".join(group_lines(groups)) + "\n")
             # macros, black boxes and cells without a function pass through, so that a cell
             # without a model stops the simulator build
             match = INSTANCE.match(line)
@@ -190,7 +206,8 @@ def main():
                     sys.exit(f"cannot read connection {line.strip()} of {match.group(2)}")
                 if connection.group(2).strip():
                     nets[connection.group(1)] = connection.group(2).strip() + " "
-            output.write("\n".join(replace(cells[match.group(1)], match.group(2), nets, primitives)) + "\n")
+            output.write("\n".join(replace(cells[match.group(1)], match.group(2), nets, primitives, groups))
+                         + "\n")
             replaced += 1
         for _, lines in (primitives or {}).values():
             output.write("\n".join(lines) + "\n")
