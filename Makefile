@@ -298,8 +298,9 @@ GATE_LIBS = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_T
 GATE_MACROS = $(wildcard dv/unit/common_macros/fake*.sv)
 GATE_TEST ?= spmv_hand_fp32_4x4
 GATE_JOBS ?= 1
-# verilator takes about 9 GB to convert irz_scale, the largest part
-GATE_MEMORY ?= 12582912
+# the icarus compile of the reset check takes about 11 GB, and verilator about 8 GB to convert
+# irz_scale, the largest part
+GATE_MEMORY ?= 16777216
 GATE_ARRAY_SED = -e '/^ *irz_block_array \#(/,/^ *) u_block_array (/c\  irz_gate_array u_block_array (' \
   -e 's/^\( *\)irz_block_array /\1irz_gate_array /'
 

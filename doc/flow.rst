@@ -1510,9 +1510,8 @@ paths from inputs to outputs settle within the time step, and on every change of
 ``rst_ni``. The test build then reads the gates of ``irz_gate_top`` and ``irz_spmv_path``, the
 wrappers, the block array RTL and the testbench, and links the libraries, so that no step reads
 more than one large part. Every simulator step runs under a virtual memory limit of
-``GATE_MEMORY`` kB (12,582,912), and a step that exceeds it fails the check. The limit is set by
-``irz_scale``, whose conversion needs about 9 GB at the 7.7 kB per cell measured on
-``irz_rd_engine``.
+``GATE_MEMORY`` kB (16,777,216), and a step that exceeds it fails the check. The limit is set by
+the Icarus compile of the reset check (about 11 GB) and by the conversion of ``irz_scale`` (8.0 GB).
 The gate testbench uses the host and memory models of ``dv/tb/`` and checks that the AXI and APB
 control outputs stay low in reset. It leaves out the cover points and the probes of ``dv/tb/``,
 which reach into the RTL hierarchy. With the RTL of ``irz_gate_top`` in place of the netlist, the
@@ -1531,13 +1530,23 @@ converter keeps its memory while the C++ of its library compiles. Three parts (`
 cycle over 2,000 cycles of random inputs with resets as a Verilator build of the same netlists
 without libraries.
 
-``make gate-reset`` has not passed. The cone of the control outputs holds 3,049,126 of the
-5,127,559 cells, because data reaches the control outputs in this design: a zero result changes
-the structure of a sparse output, and the contents of the accumulator's RAMs and of the block
-array's operands reach the valid signals of their outputs. With assignments, ``iverilog`` ran out
-of memory at 16 GB after 235 s. With primitives it held 9.8 GB, and after more than 13 minutes of
-CPU time it was still in its ``nodangle`` pass, deleting the duplicate event of each flop's always
-block from the clock's net one at a time. That run was stopped after 20 minutes.
+``make gate-reset`` passes on the same netlist, run with the limit of 16 GB that is now the
+default. The cone of the control outputs holds 3,049,126 of the 5,127,559 cells, because data reaches the control outputs in this
+design: a zero result changes the structure of a sparse output, and the contents of the
+accumulator's RAMs and of the block array's operands reach the valid signals of their outputs.
+Started from x with every input at zero, every control output was known at the end of reset and in
+each of the 32 cycles after it, and after reset they read 0 for ARVALID, AWVALID, WVALID, PREADY,
+PSLVERR and ``irq_o`` and 1 for RREADY and BREADY. The target took 24 minutes beside a run of
+``.ci/run``, of which the cone took about 11, and ``iverilog`` held about 11 GB (seen with
+``ps``).
+
+Two earlier forms of the cone did not compile in Icarus. With assignments for the cells, ``iverilog`` ran out
+of memory at 16 GB after 235 s. With primitives but one always block per flop, it held 9.8 GB and
+was still in its ``nodangle`` pass after more than 13 minutes of CPU time, removing the duplicate
+event of each flop's always block from the clock's net one at a time. ``cells.py --primitives``
+therefore puts all flops of a module with the same events into one always block. Over 300 cycles of
+random inputs on the cone of ``irz_rd_engine``, that form gave the same outputs as the assignments
+with one always block per flop.
 
 The figures below were measured on single parts of an earlier run, before the cone and the part
 libraries were used:

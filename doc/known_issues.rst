@@ -19,15 +19,11 @@ Features not in this build
        port layout, below). The other pieces within the limit have not been run, about 64 hours on
        four cores one after another. The netlist of the top at ``IrzTestCfg`` (5,127,559 cells without
        the block array, ``make gate``) passes the top-level test ``spmv_hand_fp32_4x4`` in
-       Verilator (``make gate-test``). The reset check (``make gate-reset``) has not passed. Icarus
-       cannot hold the whole netlist, and the cone of the control outputs that the check simulates
-       still holds 3,049,126 cells. On it, ``iverilog`` held 9.8 GB and was still in its
-       ``nodangle`` pass after more than 13 minutes of CPU time. That pass removes the duplicate
-       event of each flop's always block from the clock's net one at a time, so its time grows with
-       the square of the flops.
-       The run was stopped after 20 minutes. One always block per clock and reset in each module,
-       instead of one per flop, has not been tried. The block array is RTL, not gates, in both
-       checks, because its four block units map to about 5.4 million cells.
+       Verilator (``make gate-test``) and the reset check in Icarus (``make gate-reset``). The reset
+       check simulates only the cone of the control outputs (3,049,126 cells), because Icarus
+       cannot hold the whole netlist, and needs a memory limit of 16 GB. The block array is RTL, not gates, in
+       both checks, because its four block units map to about 5.4 million cells. Only one top-level
+       test has run on the gates.
    * - Layout pieces above the limit
      - Eight pieces are above 40,000 cells at ``IrzTestCfg``: ``spmm_out_pack`` 119,738,
        ``spmm_out_read_c`` 72,597, ``gemm_scan_bfetch`` 72,301, ``gemm_feed_dispatch`` 64,125,

@@ -187,6 +187,6 @@ liberty function (dv/gate/cells.py). The top-level test `spmv_hand_fp32_4x4` pas
 its own, because no Verilator run can hold the whole netlist on this machine. The reset check runs
 in Icarus on the cone of the control outputs, the 3,049,126 cells and the macros and black boxes
 that can reach them (dv/gate/cone.py), because Icarus cannot hold the whole netlist either.
-The reset check has not passed. On that cone `iverilog` held 9.8 GB and was still in its netlist
-cleanup pass, which removes the duplicate event of each flop's always block one at a time, after
-more than 13 minutes of CPU time, and it was stopped (doc/known_issues.rst).
+Started from x with every input at zero, the reset check passes: every control output (ARVALID,
+RREADY, AWVALID, WVALID, BREADY, PREADY, PSLVERR, `irq_o`) is known at the end of reset and in each
+of the 32 cycles after it (`make gate-reset`, 24 minutes, `iverilog` at about 11 GB).
