@@ -15,15 +15,16 @@ Features not in this build
    * - ``make pnr``, ``make gate``
      - Not complete. Six of the 63 pieces in doc/flow.rst are laid out and meet every check
        (``bcache_tags``, ``bcache_fill``, ``mac_int8``, ``fma_fp32``, ``block_issue``,
-       ``spmv_unit_idx_req``). The first layout of the read engine port did not finish (Read engine
-       port layout, below). The other pieces within the limit have not been run, about 64 hours on
-       four cores one after another. The netlist of the top at ``IrzTestCfg`` (5,127,559 cells without
-       the block array, ``make gate``) passes the top-level test ``spmv_hand_fp32_4x4`` in
-       Verilator (``make gate-test``) and the reset check in Icarus (``make gate-reset``). The reset
-       check simulates only the cone of the control outputs (3,049,126 cells), because Icarus
-       cannot hold the whole netlist, and needs a memory limit of 16 GB. The block array is RTL, not gates, in
-       both checks, because its four block units map to about 5.4 million cells. Only one top-level
-       test has run on the gates.
+       ``spmv_unit_idx_req``). The first layout of the scaling stage misses hold by 0.8 ps (Scaling
+       stage layout, below), and the first layout of the read engine port did not finish (Read
+       engine port layout, below). The other 53 pieces within the limit have not been run, about 60
+       hours on four cores one after another. The netlist of the top at ``IrzTestCfg`` (5,127,559
+       cells without the block array, ``make gate``) passes the top-level test
+       ``spmv_hand_fp32_4x4`` in Verilator (``make gate-test``) and the reset check in Icarus
+       (``make gate-reset``). The reset check simulates only the cone of the control outputs
+       (3,049,126 cells), because Icarus cannot hold the whole netlist, and needs a memory limit of
+       16 GB. The block array is RTL, not gates, in both checks, because its four block units map
+       to about 5.4 million cells. Only one top-level test has run on the gates.
    * - Layout pieces above the limit
      - Eight pieces are above 40,000 cells at ``IrzTestCfg``: ``spmm_out_pack`` 119,738,
        ``spmm_out_read_c`` 72,597, ``gemm_scan_bfetch`` 72,301, ``gemm_feed_dispatch`` 64,125,
