@@ -17,7 +17,7 @@ Features not in this build
        (``bcache_tags``, ``bcache_fill``, ``mac_int8``, ``fma_fp32``, ``block_issue``,
        ``spmv_unit_idx_req``). The first layout of the scaling stage misses hold by 0.8 ps (Scaling
        stage layout, below), and the first layout of the read engine port did not finish (Read
-       engine port layout, below). The other 53 pieces within the limit have not been run, about 60
+       engine port layout, below). The other 47 pieces within the limit have not been run, about 58
        hours on four cores one after another. The netlist of the top at ``IrzTestCfg`` (5,127,559
        cells without the block array, ``make gate``) passes the top-level test
        ``spmv_hand_fp32_4x4`` in Verilator (``make gate-test``) and the reset check in Icarus
