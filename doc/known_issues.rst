@@ -109,15 +109,13 @@ Weaknesses
        test runner therefore builds the top a second time from an empty folder when the first build
        fails, which costs one more build whenever it happens.
    * - CI run time
-     - The last full ``.ci/run`` in a fresh clone took 74 minutes on eight cores, past the 30-minute
-       aim: lint 2, test 30 (the top-level build with coverage about 15 of them), coverage 1,
-       mutants 39 and formal 3, with ``elab`` beside them. Its mutant target failed, because eight
-       copies of the block array and SpMV testbenches compiled at once, one compile ran out of memory
-       and seven builds passed their 30-minute limit on one compile job each. The mutant runner now
-       runs at most a quarter of its rows on those heavy testbenches at once, each with three compile
-       jobs, and ``make mutants`` then passed all 40 rows in 26 minutes in the same clone. The whole
-       ``.ci/run`` has not been run again with that runner. The compiler cache helps the mutant rows
-       little, because Verilator regenerates most of a testbench's C++ when one module changes.
+     - The last full ``.ci/run`` in a fresh clone took 59 minutes on eight cores, past the 30-minute
+       aim: lint 2, test 27 (the top-level build with coverage about 15 of them), coverage 1,
+       mutants 27 and formal 3, with ``elab`` beside them. All 1,118 checks passed. The gate reset
+       check shared the machine with it for its first 25 minutes. The mutant runner runs at most a
+       quarter of its rows on the block array and SpMV testbenches at once, each with three compile
+       jobs, so that they fit in memory. The compiler cache helps the mutant rows little, because
+       Verilator regenerates most of a testbench's C++ when one module changes.
    * - Elaboration cost
      - ``make elab`` keeps the hierarchy that slang gives, which is one module per instance, so the
        256 FMA lanes are still checked 256 times. A run on the whole top took 6.6 minutes and 3.4 GB

@@ -119,7 +119,7 @@ Each figure names the make target that measured it. Targets are those of the req
 | formal, read engine: no ID reused while owed, per-client order, beats to the right client | bounded, 13 cycles, 43 s; ID table and reorder slots full (cycle 5), 2-beat client output queue full (11), an ID, a slot and the queue's first entry reused (12); the return bound cannot fail within the depth | | `make formal` (proofs `rd_engine`, `rd_engine_reach`) |
 | formal, write engine: AW form, W count and order, kill and idle | bounded, 14 cycles, 13 s; AW queue full (6), burst slots, 4-beat staging buffer and W queue full (8), AW and W queues wrapped (9), B tag queue full (10), W beat read past the staging wrap (13) | | `make formal` (proofs `wr_engine`, `wr_engine_reach`) |
 | formal, write engine: every strobed byte inside its region | bounded, 10 cycles, 16 s; reaches every state above up to cycle 9, not the full B tag queue or the read past the staging wrap | | `make formal` (proof `wr_engine_region`) |
-| `.ci/run` (lint, elab, test, coverage, mutants, formal) in a fresh clone on eight cores | 74 minutes (lint 2, test 30, coverage 1, mutants 39, formal 3, elab beside them); 1,109 checks passed and 8 mutant rows failed to build (one compile ran out of memory, seven builds passed their 30-minute limit); `make mutants` again in the same clone after its heavy rows were limited: 40 passed in 26 minutes | aim of 30 minutes | `.ci/run`, `make mutants` |
+| `.ci/run` (lint, elab, test, coverage, mutants, formal) in a fresh clone on eight cores | 59 minutes (lint 2, test 27, coverage 1, mutants 27, formal 3, elab beside them), 1,118 checks passed and 0 failed; the gate reset check ran beside the first 25 minutes of it | aim of 30 minutes | `.ci/run` |
 | read engine, beats per cycle per port at 300 + 100 cycles latency | 1.00 on each port | 1 | `make test-unit UNIT=rd_engine` (test `rd_rate_default_cfg`) |
 | write engine, beats per cycle per port, 4-beat bursts | 1.00 on each port | 1 | `make test-unit UNIT=wr_engine` (test `wr_throughput_burst4`) |
 | B cache, FP32 blocks per cycle on hits | 1.000 | 1 | `make test-unit UNIT=bcache` (test `bc_rate_fp32_default_cfg`) |
