@@ -207,7 +207,8 @@ endif
 PNR_UNITS := bcache_fill bcache_deliver bcache_tags bcache_data \
              rd_engine_port rd_engine_client \
              mac_int8 fma_fp32 fma_fp64 block_issue \
-             spmv_scale spmv_ywrite spmm_out_read_c spmm_out_pack \
+             spmv_scale spmv_ywrite spmm_out_pack_send spmm_out_read_c_walk spmm_out_read_c_row \
+             spmm_out_pack_row \
              gemm_merge_load gemm_scan_win gemm_scan_req gemm_scan_tag gemm_merge_out gemm_scan_walk \
              gemm_scan_idx meta_colidx gemm_merge_walk meta_rowptr gemm_merge_core gemm_scan_bfetch \
              spmv_dispatch spmv_unit_idx_req spmv_stage spmv_unit_ctx spmv_gather_bank spmv_unit_sum \
@@ -218,7 +219,7 @@ PNR_UNITS := bcache_fill bcache_deliver bcache_tags bcache_data \
              convert_bcsr_rowptr convert_bcsr_vpack \
              vec_fetch vec_dot \
              gemm_feed_abuf gemm_feed_load gemm_feed_member gemm_feed_dispatch \
-             spmm_gather_issue spmm_gather_addr spmm_gather_pack \
+             spmm_gather_issue spmm_gather_pack_row spmm_gather_pack_emit spmm_gather_addr \
              cmd_queue cmd_apb cmd_record cmd_seq cmd_check \
              spmm_src out_asm
 PNR_CORES ?= 3
@@ -231,7 +232,7 @@ pnr_flow = $(MAKE) -C $(FLOW_HOME) WORK_HOME=$(abspath $(BUILD)/pnr-$(1)) DESIGN
 
 # parameters that the parent sets to other than the default at IrzTestCfg
 PNR_PARAMS_spmv_scale := TagW 37
-PNR_PARAMS_spmm_out_pack := RowDepth 6
+PNR_PARAMS_spmm_out_pack_row := RowDepth 6
 PNR_PARAMS_spmv_gather_group := GroupSets 4
 PNR_PARAMS_convert_csr_pack := InBytes 32 Region irz_pkg::RegionOut2
 

@@ -364,7 +364,11 @@ channel kk (RdBcache0 to RdBcache3). The B cache does not use these channels dur
    * - ``irz_spmm_gather_issue``
      - one per channel: row queue and burst walk
    * - ``irz_spmm_gather_pack``
-     - block assembly from the four row streams and the bblk output queue
+     - block assembly from the four row streams
+   * - ``irz_spmm_gather_pack_emit``
+     - breq state, block packing and the bblk output queue
+   * - ``irz_spmm_gather_pack_row``
+     - one per row stream: the oldest unfinished beat and the piece at the row offset
    * - ``irz_spmm_gather_pkg``
      - widths, and the row and plan records passed between these modules
 
@@ -569,13 +573,16 @@ WrSpmvY channel. When beta is not zero it reads old C through the RdYOld channel
 are written. SPMV uses the same stage, its lanes and both channels for y, and the stage gives the
 channels to the side of the running command.
 
-Four modules take part:
+These modules take part:
 
 * ``irz_spmm_out`` holds the row address setup and the issue stage, and places the results that leave
   the lanes.
-* ``irz_spmm_out_read_c`` walks old C, issues the reads and holds the returned beats per element row.
-* ``irz_spmm_out_pack`` keeps one open beat per element row, queues the finished beats and sends one
-  beat per cycle.
+* ``irz_spmm_out_read_c`` reads old C. Its ``irz_spmm_out_read_c_walk`` walks the element rows,
+  issues the reads and keeps the order of the returned bursts. One ``irz_spmm_out_read_c_row`` per
+  element row holds the returned beats and takes the old piece from them.
+* ``irz_spmm_out_pack`` writes the results. One ``irz_spmm_out_pack_row`` per element row keeps the
+  open beat of the row and queues the finished beats, and ``irz_spmm_out_pack_send`` sends one beat
+  per cycle.
 * ``irz_scale`` holds the command mode, the register in front of the lanes, the four lane groups
   (``irz_scale_lanes``, of which only the first has FP64 lanes) and the tag pipeline that carries each
   piece's position past the lanes.
@@ -757,15 +764,15 @@ Assertions
    * - cblk holds while stalled, arrives only while the command runs, and stays inside C
      - ``irz_spmm_out``
    * - the queued and in-flight beats of a row never exceed its queue
-     - ``irz_spmm_out``, ``irz_spmm_out_pack``
+     - ``irz_spmm_out``, ``irz_spmm_out_pack_row``
    * - every push predicted by the issue stage is the one the open beat makes, and no beat leaves
        without a strobe
-     - ``irz_spmm_out_pack``
+     - ``irz_spmm_out_pack_row``, ``irz_spmm_out_pack_send``
    * - WrSpmvY and RdYOld hold while stalled, and every read burst stays inside its granule
-     - ``irz_spmm_out_pack``, ``irz_spmm_out_read_c``
+     - ``irz_spmm_out_pack_send``, ``irz_spmm_out_read_c_walk``
    * - every response has a burst waiting for it and a place in its buffer, the buffer never holds more
        than was reserved, and no record is taken without its old data
-     - ``irz_spmm_out_read_c``
+     - ``irz_spmm_out_read_c_walk``, ``irz_spmm_out_read_c_row``
    * - the beta and alpha passes of an element leave together
      - ``irz_scale_lanes``
    * - the side of the other command drives no request, write or lane input, and no lane starts

@@ -56,7 +56,8 @@ Structure
      - old y reads and entry of finished rows into the lanes, scaled-row queue
    * - irz_spmv_ywrite
      - y write coalescer
-   * - irz_spmm_out, irz_spmm_out_read_c, irz_spmm_out_pack
+   * - irz_spmm_out, irz_spmm_out_read_c, irz_spmm_out_read_c_walk, irz_spmm_out_read_c_row,
+       irz_spmm_out_pack, irz_spmm_out_pack_row, irz_spmm_out_pack_send
      - SPMM side of the scaling stage, described with SPMM
 
 The file lists are ``rtl/spmv/irz_meta_fetch.f`` and ``rtl/spmv/irz_spmv_path.f``. The path list

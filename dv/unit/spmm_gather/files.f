@@ -1,6 +1,8 @@
 rtl/spmm/irz_spmm_gather_pkg.sv
 rtl/spmm/irz_spmm_gather_addr.sv
 rtl/spmm/irz_spmm_gather_issue.sv
+rtl/spmm/irz_spmm_gather_pack_row.sv
+rtl/spmm/irz_spmm_gather_pack_emit.sv
 rtl/spmm/irz_spmm_gather_pack.sv
 rtl/spmm/irz_spmm_gather.sv
 dv/unit/spmm_gather/spmm_gather_tb_pkg.sv
