@@ -263,8 +263,9 @@ PNR_FLOW_convert_bcsr_rdch := $(PNR_PINS)
 PNR_FLOW_cmd_apb := $(PNR_PINS)
 PNR_FLOW_gemm_scan_win := $(PNR_PINS)
 # the first layout left -0.8 ps of hold at BC from a flop to a register file's read address
-# after routing, so hold repair keeps a margin
-PNR_FLOW_spmv_scale := $(PNR_PINS) HOLD_SLACK_MARGIN=20
+# after routing, so hold repair keeps a margin; a margin of 20 ps stopped clock tree synthesis at
+# the resizer's buffer limit (2,597 hold buffers on the register files' write data)
+PNR_FLOW_spmv_scale := $(PNR_PINS) HOLD_SLACK_MARGIN=5
 PNR_FLOW_gemm_merge_load := $(PNR_PINS)
 PNR_FLOW_spmv_unit_idx_req := $(PNR_PINS)
 PNR_FLOW_spmv_unit_ctx := $(PNR_PINS)
