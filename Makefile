@@ -272,6 +272,8 @@ PNR_FLOW_spmv_unit_ctx := $(PNR_PINS)
 PNR_FLOW_gemm_scan_req := $(PNR_PINS)
 PNR_FLOW_meta_colidx := $(PNR_PINS)
 PNR_FLOW_spmv_dispatch := $(PNR_PINS)
+PNR_FLOW_spmm_out_pack_send := $(PNR_PINS) CORE_UTILIZATION=12
+PNR_FLOW_spmm_gather_pack_emit := $(PNR_PINS)
 
 pnr:
 	@[ -n "$(FLOW_HOME)" ] || { echo "FLOW_HOME is not set"; exit 1; }
