@@ -210,7 +210,8 @@ PNR_UNITS := bcache_fill bcache_deliver bcache_tags bcache_data \
              spmv_scale spmv_ywrite spmm_out_pack_send spmm_out_read_c_walk spmm_out_read_c_row \
              spmm_out_pack_row \
              gemm_merge_load gemm_scan_win gemm_scan_req gemm_scan_tag gemm_merge_out gemm_scan_walk \
-             gemm_scan_idx meta_colidx gemm_merge_walk meta_rowptr gemm_merge_core gemm_scan_bfetch \
+             gemm_scan_idx meta_colidx gemm_scan_bfetch_colidx gemm_scan_bfetch_fill gemm_scan_bfetch_rowptr \
+             gemm_merge_walk meta_rowptr gemm_merge_core \
              spmv_dispatch spmv_unit_idx_req spmv_stage spmv_unit_ctx spmv_gather_bank spmv_unit_sum \
              spmv_gather_group spmv_idx_buf spmv_unit_issue \
              wr_engine_ingress wr_engine_port \
@@ -218,7 +219,7 @@ PNR_UNITS := bcache_fill bcache_deliver bcache_tags bcache_data \
              convert_csr_req convert_bcsr_rdch convert_bcsr_merge convert_csr_pack convert_bcsr_lane \
              convert_bcsr_rowptr convert_bcsr_vpack \
              vec_fetch vec_dot \
-             gemm_feed_abuf gemm_feed_load gemm_feed_member gemm_feed_dispatch \
+             gemm_feed_abuf gemm_feed_intake gemm_feed_job_queue gemm_feed_load gemm_feed_member \
              spmm_gather_issue spmm_gather_pack_row spmm_gather_pack_emit spmm_gather_addr \
              cmd_queue cmd_apb cmd_record cmd_seq cmd_check \
              spmm_src out_asm
@@ -242,9 +243,8 @@ PNR_PARAMS_accum_ram := Width 512 Depth 8
 PNR_TOP_spmv_gather_bank := irz_ram_sp
 PNR_PARAMS_spmv_gather_bank := Width 128 Depth 16
 
-# a four-entry register array of 1,068 or 1,089 bits is over the flow's limit for inferred memories
+# a four-entry register array of 1,089 bits is over the flow's limit for inferred memories
 PNR_FLOW_out_asm := SYNTH_MEMORY_MAX_BITS=8192
-PNR_FLOW_gemm_feed_dispatch := SYNTH_MEMORY_MAX_BITS=8192 $(PNR_PINS)
 
 # a piece laid out alone brings every bit of its ports out as a pin; these pieces place their pins
 # one track apart instead of two, and the widest of them also get a larger die, which is kept as
@@ -274,6 +274,8 @@ PNR_FLOW_meta_colidx := $(PNR_PINS)
 PNR_FLOW_spmv_dispatch := $(PNR_PINS)
 PNR_FLOW_spmm_out_pack_send := $(PNR_PINS) CORE_UTILIZATION=12
 PNR_FLOW_spmm_gather_pack_emit := $(PNR_PINS)
+PNR_FLOW_gemm_feed_intake := $(PNR_PINS)
+PNR_FLOW_gemm_feed_job_queue := $(PNR_PINS)
 
 pnr:
 	@[ -n "$(FLOW_HOME)" ] || { echo "FLOW_HOME is not set"; exit 1; }

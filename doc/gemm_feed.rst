@@ -27,7 +27,11 @@ Structure
    * - irz_gemm_feed_member
      - feed input, slot and buffer numbering, row masks, A buffer reads, grp output
    * - irz_gemm_feed_dispatch
-     - bblk input, job hold and job queues, group_done, window control
+     - B jobs and window control, one intake and one job queue per unit
+   * - irz_gemm_feed_intake
+     - bblk input, job fields, k-group numbers, window control
+   * - irz_gemm_feed_job_queue
+     - job hold register and job queue of one unit, group_done, commit wait
 
 Ports
 -----

@@ -34,7 +34,13 @@ Structure
    * - irz_gemm_scan_tag
      - one index per cycle, index range check, table tags and misses
    * - irz_gemm_scan_bfetch
-     - B row pointer and index reads of each miss (RdMetaB), checks, fill queue
+     - B row pointer and index reads of each miss (RdMetaB), read order, response routing, errors
+   * - irz_gemm_scan_bfetch_rowptr
+     - miss stage, row pointer reads and checks, index record reservation
+   * - irz_gemm_scan_bfetch_colidx
+     - index record queue and index reads
+   * - irz_gemm_scan_bfetch_fill
+     - index responses, column clamps, fill queue
    * - irz_gemm_scan_walk
      - table data, index order check, row extents and plan records
    * - irz_gemm_scan_win

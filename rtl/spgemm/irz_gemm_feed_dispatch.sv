@@ -26,292 +26,68 @@ module irz_gemm_feed_dispatch #(
   import irz_gemm_feed_pkg::*;
 
   localparam int unsigned NumUnits = Cfg.NumUnits;
-  localparam int unsigned UnitW = $clog2(NumUnits);
-  localparam int unsigned JobDepth = 2;
 
-  if (NumUnits != 4) begin : gen_units_check
-    $error("irz_gemm_feed_dispatch: the column to unit map assumes four units");
-  end
+  logic take;
+  logic [NumUnits-1:0] hit;
+  logic blk_last;
+  irz_bjob_t job;
+  logic [GroupSeqW-1:0] group_seq;
+  logic [GroupSeqW-1:0] commit_seq;
+  logic [NumUnits-1:0] unit_stall;
+  logic [NumUnits-1:0] held_valid;
+  logic [NumUnits-1:0] queue_valid;
+  logic drained;
 
-  // b blocks
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [1:0] blk_count;
-  logic [$clog2(JobDepth+1)-1:0] queue_count[NumUnits];
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic blk_valid;
-  logic blk_ready;
-  irz_gemm_bblk_t blk;
-
-  logic bblk_room;
-
-  assign bblk_ready_o = bblk_room && !flush_i;
-
-  irz_fifo #(
-      .T    (irz_gemm_bblk_t),
-      .Depth(2)
-  ) u_bblk_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (flush_i),
-      .in_valid_i (bblk_valid_i && bblk_ready_o),
-      .in_ready_o (bblk_room),
-      .in_data_i  (bblk_i),
-      .out_valid_o(blk_valid),
-      .out_ready_i(blk_ready),
-      .out_data_o (blk),
-      .count_o    (blk_count)
+  irz_gemm_feed_intake #(
+      .Cfg(Cfg)
+  ) u_intake (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush_i),
+      .n_cols_i    (n_cols_i),
+      .n_rem_i     (n_rem_i),
+      .commit_i    (commit_i),
+      .info_valid_i(info_valid_i),
+      .info_ready_o(info_ready_o),
+      .info_i      (info_i),
+      .bblk_valid_i(bblk_valid_i),
+      .bblk_ready_o(bblk_ready_o),
+      .bblk_i      (bblk_i),
+      .stall_i     (unit_stall),
+      .drained_i   (drained),
+      .take_o      (take),
+      .hit_o       (hit),
+      .last_o      (blk_last),
+      .job_o       (job),
+      .group_seq_o (group_seq),
+      .commit_seq_o(commit_seq),
+      .wctl_valid_o(wctl_valid_o),
+      .wctl_ready_i(wctl_ready_i),
+      .wctl_o      (wctl_o),
+      .idle_o      (idle_o)
   );
 
-  // window
-  logic win_half_q;
-  logic [BlkColTagW-1:0] col_base_q;
-  irz_gemm_win_t win_q;
-  logic [WinProductW-1:0] products_q;
-  logic drained;
-  logic wctl_fire;
-
-  always_comb begin
-    wctl_o.finish = (info_i.kind == InfoWinEnd);
-    wctl_o.win = (info_i.kind == InfoWinEnd) ? win_q : info_i.win;
-    wctl_o.products = (info_i.kind == InfoWinEnd) ? products_q : '0;
-  end
-
-  // a window's finish waits until the array has taken every job of the window
-  assign wctl_valid_o = info_valid_i && !flush_i &&
-      ((info_i.kind == InfoWinStart) || ((info_i.kind == InfoWinEnd) && drained));
-  assign wctl_fire = wctl_valid_o && wctl_ready_i;
-
-  // job of the current b block
-  logic take;
-  logic [UnitW-1:0] unit;
-  irz_bjob_t job;
-  irz_bjob_t empty_job;
-
-  assign unit = UnitW'(blk.col);
-
-  always_comb begin
-    job.b = blk.b;
-    job.kmask = blk.kmask;
-    if (blk.col < n_cols_i) begin
-      job.cmask = 4'hf;
-    end else if (blk.col == n_cols_i) begin
-      job.cmask = edge_mask(n_rem_i);
-    end else begin
-      job.cmask = 4'h0;
-    end
-    job.col = blk.col[BlkColTagW-1:0] - col_base_q;
-    job.half = win_half_q;
-    job.group_buf = info_i.group_buf;
-    job.members = info_i.members;
-    job.group_done = blk.last;
-
-    empty_job = '0;
-    empty_job.half = win_half_q;
-    empty_job.group_buf = info_i.group_buf;
-    empty_job.group_done = 1'b1;
-  end
-
-  // each unit holds its newest job until the next b block of the k-group shows whether it was the
-  // unit's last one, because group_done must be set on that job.
-  logic [NumUnits-1:0] held_valid_q;
-  logic [NumUnits-1:0] held_closed_q;
-  queued_job_t held_q[NumUnits];
-  logic [GroupSeqW-1:0] group_seq_q;
-  logic [GroupSeqW-1:0] commit_seq_q;
-  queued_job_t queue_head[NumUnits];
-  logic [NumUnits-1:0] queue_room;
-  logic [NumUnits-1:0] queue_valid;
-  logic [NumUnits-1:0] push;
-  logic [NumUnits-1:0] need_push;
-  logic [NumUnits-1:0] hit;
-  logic active;
-  logic stall;
-
-  assign active = info_valid_i && (info_i.kind == InfoGroup) && blk_valid && !flush_i;
-
-  always_comb begin
-    for (int unsigned u = 0; u < NumUnits; u++) begin
-      hit[u] = (unit == UnitW'(u));
-      if (hit[u]) begin
-        need_push[u] = held_valid_q[u];
-      end else if (blk.last) begin
-        need_push[u] = held_valid_q[u] && held_closed_q[u];
-      end else begin
-        need_push[u] = 1'b0;
-      end
-    end
-  end
-
-  assign stall = |(need_push & ~queue_room);
-  assign take = active && !stall;
-  assign blk_ready = take;
-
-  always_comb begin
-    for (int unsigned u = 0; u < NumUnits; u++) begin
-      if (take) begin
-        push[u] = need_push[u] || (held_valid_q[u] && held_closed_q[u] && queue_room[u] &&
-            !hit[u] && !blk.last);
-      end else begin
-        push[u] = held_valid_q[u] && held_closed_q[u] && queue_room[u];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      held_valid_q  <= '0;
-      held_closed_q <= '0;
-    end else if (flush_i) begin
-      held_valid_q  <= '0;
-      held_closed_q <= '0;
-    end else begin
-      for (int unsigned u = 0; u < NumUnits; u++) begin
-        if (take && (hit[u] || blk.last)) begin
-          held_valid_q[u]  <= 1'b1;
-          held_closed_q[u] <= blk.last;
-        end else if (push[u]) begin
-          held_valid_q[u]  <= 1'b0;
-          held_closed_q[u] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned u = 0; u < NumUnits; u++) begin
-      if (take && hit[u]) begin
-        held_q[u].job <= job;
-        held_q[u].seq <= group_seq_q;
-      end else if (take && blk.last) begin
-        if (held_valid_q[u] && !held_closed_q[u]) begin
-          held_q[u].job.group_done <= 1'b1;
-        end else begin
-          held_q[u].job <= empty_job;
-          held_q[u].seq <= group_seq_q;
-        end
-      end
-    end
-  end
-
-  // job queue of each unit
+  // hold register and job queue of each unit
   for (genvar u = 0; u < NumUnits; u++) begin : g_queue
-    irz_fifo #(
-        .T    (queued_job_t),
-        .Depth(JobDepth)
-    ) u_job_fifo (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .flush_i    (flush_i),
-        .in_valid_i (push[u]),
-        .in_ready_o (queue_room[u]),
-        .in_data_i  (held_q[u]),
-        .out_valid_o(queue_valid[u]),
-        .out_ready_i(bjob_ready_i[u] && bjob_valid_o[u]),
-        .out_data_o (queue_head[u]),
-        .count_o    (queue_count[u])
+    irz_gemm_feed_job_queue u_job_queue (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .flush_i      (flush_i),
+        .take_i       (take),
+        .hit_i        (hit[u]),
+        .last_i       (blk_last),
+        .job_i        (job),
+        .group_seq_i  (group_seq),
+        .commit_seq_i (commit_seq),
+        .stall_o      (unit_stall[u]),
+        .held_valid_o (held_valid[u]),
+        .queue_valid_o(queue_valid[u]),
+        .bjob_valid_o (bjob_valid_o[u]),
+        .bjob_ready_i (bjob_ready_i[u]),
+        .bjob_o       (bjob_o[u])
     );
   end
 
-  // the array lets a job without members release its buffer at once, even before the buffer is
-  // loaded, which would count the release against the group still in that buffer. Such a job is
-  // therefore held until its own group has been committed.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      group_seq_q  <= '0;
-      commit_seq_q <= '0;
-    end else if (flush_i) begin
-      group_seq_q  <= '0;
-      commit_seq_q <= '0;
-    end else begin
-      if (take && blk.last) begin
-        group_seq_q <= group_seq_q + GroupSeqW'(1);
-      end
-      if (commit_i) begin
-        commit_seq_q <= commit_seq_q + GroupSeqW'(1);
-      end
-    end
-  end
-
-  for (genvar u = 0; u < NumUnits; u++) begin : g_out
-    logic [GroupSeqW-1:0] behind;
-    logic committed;
-
-    assign behind = commit_seq_q - queue_head[u].seq;
-    assign committed = (behind != '0) && !behind[GroupSeqW-1];
-    assign bjob_o[u] = queue_head[u].job;
-    assign bjob_valid_o[u] = queue_valid[u] && !flush_i &&
-        ((queue_head[u].job.members != '0) || committed);
-  end
-
-  assign drained = (held_valid_q == '0) && (queue_valid == '0);
-
-  assign info_ready_o = wctl_fire || (take && blk.last);
-
-  // window state and product count
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      products_q <= '0;
-    end else if (flush_i) begin
-      products_q <= '0;
-    end else if (wctl_fire && (info_i.kind == InfoWinStart)) begin
-      products_q <= '0;
-    end else if (take) begin
-      products_q <= products_q + WinProductW'(info_i.count);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (wctl_fire && (info_i.kind == InfoWinStart)) begin
-      win_q <= info_i.win;
-      win_half_q <= info_i.win.half;
-      col_base_q <= info_i.win.col_base[BlkColTagW-1:0];
-    end
-  end
-
-  assign idle_o = !blk_valid && !info_valid_i && drained;
-
-`ifndef SYNTHESIS
-  logic [NumUnits-1:0] job_waiting_q;
-  irz_bjob_t job_held_q[NumUnits];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      job_waiting_q <= '0;
-    end else begin
-      job_waiting_q <= bjob_valid_o & ~bjob_ready_i & {NumUnits{!flush_i}};
-    end
-  end
-
-  for (genvar u = 0; u < NumUnits; u++) begin : g_sva
-    always_ff @(posedge clk_i) begin
-      job_held_q[u] <= bjob_o[u];
-    end
-
-    bjob_hold_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-        job_waiting_q[u] |-> bjob_valid_o[u] && bjob_o[u] == job_held_q[u]);
-  end
-
-  group_seq_range_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-      GroupSeqW'(group_seq_q - commit_seq_q + GroupSeqW'(8)) < GroupSeqW'(40));
-  wctl_hold_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-      wctl_valid_o && !wctl_ready_i |=> wctl_valid_o && $stable(
-      wctl_o
-  ));
-  blk_only_in_group_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-      take |-> info_i.kind == InfoGroup);
-  no_job_past_window_end_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-      wctl_fire && wctl_o.finish |-> drained);
-  column_in_panel_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-      take |-> blk.col >= win_q.col_base &&
-      blk.col - win_q.col_base < (BlkDimW'(acc_half_blocks(
-      Cfg, 1'b0
-  )) >> win_q.wlog));
-`endif
+  assign drained = (held_valid == '0) && (queue_valid == '0);
 
 endmodule

@@ -33,6 +33,30 @@ package irz_gemm_scan_pkg;
     logic miss;
   } lookup_t;
 
+  // b fetch records of misses in flight
+  localparam int unsigned RecordDepth = 32;
+  localparam int unsigned BeatAddrW = AxiAddrW - 6;
+  localparam int unsigned WordPosW = $clog2(BeatBytes / 4);
+
+  typedef logic [BeatAddrW-1:0] beat_addr_t;
+
+  // blocks of one missed row
+  typedef struct packed {
+    pos_t b_first;
+    pos_t b_count;
+    pos_t b_last;
+  } crec_t;
+
+  // index read of one missed row
+  typedef struct packed {
+    pos_t                b_first;
+    pos_t                b_count;
+    logic [1:0]          new_beats;
+    logic [WordPosW-1:0] first_word;
+    logic [WordPosW-1:0] last_word;
+    logic                first_in_older;
+  } ctag_t;
+
   // index read of up to one granule
   typedef struct packed {
     axi_addr_t            addr;

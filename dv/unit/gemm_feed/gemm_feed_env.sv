@@ -1003,8 +1003,12 @@ module gemm_feed_env #(
           g_issue[0].u_issue.members_q, u_dut.u_member.data_valid_q, u_dut.u_member.credit,
           u_dut.u_member.present);
       $display("  dispatch: held %b closed %b queue %b blk %0d issue idle %b",
-               u_dut.u_dispatch.held_valid_q, u_dut.u_dispatch.held_closed_q,
-               u_dut.u_dispatch.queue_valid, u_dut.u_dispatch.blk_valid, issue_idle);
+               u_dut.u_dispatch.held_valid,
+               {u_dut.u_dispatch.g_queue[3].u_job_queue.held_closed_q,
+                u_dut.u_dispatch.g_queue[2].u_job_queue.held_closed_q,
+                u_dut.u_dispatch.g_queue[1].u_job_queue.held_closed_q,
+                u_dut.u_dispatch.g_queue[0].u_job_queue.held_closed_q},
+               u_dut.u_dispatch.queue_valid, u_dut.u_dispatch.u_intake.blk_valid, issue_idle);
     end
   endtask
 
