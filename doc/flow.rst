@@ -671,7 +671,7 @@ by the cell count, for four cores, and at least 10 minutes.
      - 1
      - 20,579
      - 1.5 h
-     - not yet run
+     - laid out
    * -
      - ``bcache_tags``
      - 1
@@ -689,7 +689,8 @@ by the cell count, for four cores, and at least 10 minutes.
      - 4
      - 16,466
      - 1.2 h
-     - first attempt stopped in global routing with congestion, second not run
+     - first attempt stopped in global routing with congestion, second stopped in detailed routing
+       for memory
    * -
      - ``rd_engine_client``
      - 20
@@ -703,6 +704,12 @@ by the cell count, for four cores, and at least 10 minutes.
      - 10 min
      - laid out
    * -
+     - ``block_issue``
+     - 4
+     - 4,794
+     - 20 min
+     - laid out
+   * -
      - ``fma_fp32``
      - 304
      - 10,096
@@ -714,35 +721,41 @@ by the cell count, for four cores, and at least 10 minutes.
      - 34,889
      - 2.5 h
      - not yet run
-   * -
-     - ``block_issue``
-     - 4
-     - 4,794
-     - 20 min
-     - laid out
    * - ``irz_scale``
+     - ``spmm_out_pack_send``
+     - 1
+     - 7,603
+     - 35 min
+     - stopped in detailed routing by the kernel for memory, not run again
+   * -
      - ``spmv_scale``
      - 1
      - 9,681
      - 40 min
-     - first attempt missed hold at BC by 0.8 ps
+     - laid out at the second attempt, with a hold margin
+   * -
+     - ``spmm_out_read_c_walk``
+     - 1
+     - 10,191
+     - 45 min
+     - not yet run
+   * -
+     - ``spmm_out_read_c_row``
+     - 4
+     - 15,579
+     - 1.1 h
+     - not yet run
+   * -
+     - ``spmm_out_pack_row``
+     - 4
+     - 29,097
+     - 2.1 h
+     - not yet run
    * -
      - ``spmv_ywrite``
      - 1
      - 32,101
      - 2.3 h
-     - not yet run
-   * -
-     - ``spmm_out_read_c``
-     - 1
-     - 72,597
-     - 5.3 h
-     - not yet run
-   * -
-     - ``spmm_out_pack``
-     - 1
-     - 119,738
-     - 8.7 h
      - not yet run
    * - ``irz_meta_fetch``
      - ``gemm_merge_load``
@@ -793,6 +806,24 @@ by the cell count, for four cores, and at least 10 minutes.
      - 1.6 h
      - not yet run
    * -
+     - ``gemm_scan_bfetch_colidx``
+     - 1
+     - 22,711
+     - 1.7 h
+     - not yet run
+   * -
+     - ``gemm_scan_bfetch_fill``
+     - 1
+     - 23,668
+     - 1.7 h
+     - not yet run
+   * -
+     - ``gemm_scan_bfetch_rowptr``
+     - 1
+     - 26,388
+     - 1.9 h
+     - not yet run
+   * -
      - ``gemm_merge_walk``
      - 1
      - 29,249
@@ -810,18 +841,12 @@ by the cell count, for four cores, and at least 10 minutes.
      - 52,553
      - 3.8 h
      - not yet run
-   * -
-     - ``gemm_scan_bfetch``
-     - 1
-     - 72,301
-     - 5.3 h
-     - not yet run
    * - ``irz_spmv_path``
      - ``spmv_dispatch``
      - 1
      - 841
      - 10 min
-     - not yet run
+     - laid out
    * -
      - ``spmv_unit_idx_req``
      - 4
@@ -905,13 +930,13 @@ by the cell count, for four cores, and at least 10 minutes.
      - 2
      - 1,372
      - 10 min
-     - not yet run
+     - laid out
    * -
      - ``convert_bcsr_rdch``
      - 2
      - 1,836
      - 10 min
-     - not yet run
+     - laid out
    * -
      - ``convert_bcsr_merge``
      - 1
@@ -947,7 +972,7 @@ by the cell count, for four cores, and at least 10 minutes.
      - 2
      - 1,101
      - 10 min
-     - not yet run
+     - laid out
    * -
      - ``vec_dot``
      - 1
@@ -959,6 +984,18 @@ by the cell count, for four cores, and at least 10 minutes.
      - 1
      - 2,383
      - 10 min
+     - stopped in detailed routing to free the machine, not run again
+   * -
+     - ``gemm_feed_intake``
+     - 1
+     - 10,823
+     - 45 min
+     - not yet run
+   * -
+     - ``gemm_feed_job_queue``
+     - 4
+     - 13,164
+     - 55 min
      - not yet run
    * -
      - ``gemm_feed_load``
@@ -972,42 +1009,42 @@ by the cell count, for four cores, and at least 10 minutes.
      - 27,651
      - 2.0 h
      - not yet run
-   * -
-     - ``gemm_feed_dispatch``
-     - 1
-     - 64,125
-     - 4.7 h
-     - not yet run
    * - ``irz_spmm_gather``
      - ``spmm_gather_issue``
      - 4
      - 2,260
      - 10 min
+     - laid out
+   * -
+     - ``spmm_gather_pack_row``
+     - 4
+     - 10,549
+     - 45 min
      - not yet run
+   * -
+     - ``spmm_gather_pack_emit``
+     - 1
+     - 12,402
+     - 55 min
+     - laid out
    * -
      - ``spmm_gather_addr``
      - 1
      - 22,083
      - 1.6 h
      - not yet run
-   * -
-     - ``spmm_gather_pack``
-     - 1
-     - 52,424
-     - 3.8 h
-     - not yet run
    * - ``irz_cmd_proc``
      - ``cmd_queue``
      - 16
      - 2,657
      - 10 min
-     - not yet run
+     - laid out
    * -
      - ``cmd_apb``
      - 1
      - 2,814
      - 10 min
-     - not yet run
+     - laid out
    * -
      - ``cmd_record``
      - 1
@@ -1039,7 +1076,7 @@ by the cell count, for four cores, and at least 10 minutes.
      - 3.3 h
      - not yet run
 
-The 55 pieces within the limit take about 64 hours one after another. Eight pieces are above it, and
+The 66 pieces within the limit take about 77 hours one after another. Three pieces are above it, and
 each is a module whose only submodules are flop FIFOs or RAM wrappers.
 
 .. list-table::
@@ -1048,18 +1085,6 @@ each is a module whose only submodules are flop FIFOs or RAM wrappers.
    * - ``UNIT``
      - Cells
      - Largest parts
-   * - ``spmm_out_pack``
-     - 119,738
-     - own logic 47,594, four row queues of 18,036
-   * - ``spmm_out_read_c``
-     - 72,597
-     - own logic 54,213, four FIFOs of 4,587
-   * - ``gemm_scan_bfetch``
-     - 72,301
-     - own logic 24,327, record and fill FIFOs 47,974
-   * - ``gemm_feed_dispatch``
-     - 64,125
-     - own logic 16,555, four job FIFOs of 9,530, the B block FIFO 9,450
    * - ``convert_bcsr_vpack``
      - 58,478
      - own logic 10,658, four beat queues of 11,955
@@ -1069,13 +1094,15 @@ each is a module whose only submodules are flop FIFOs or RAM wrappers.
    * - ``bcache_data``
      - 52,477
      - own logic 52,405 around eight RAM wrappers
-   * - ``spmm_gather_pack``
-     - 52,424
-     - own logic 42,974, output FIFO 9,450
 
 A FIFO cannot be laid out alone, because its entry type is a type parameter, and slang overrides
 only value parameters from the command line. At the rate and memory of the tag array these pieces
-take 3.8 to 8.7 hours each and need 16 to 38 GB in detailed routing.
+take 3.8 to 4.3 hours each and need 16 to 18 GB in detailed routing. The SPMM output packer, the
+old C reader, the SPMM gather packer, the B fetch of the row scan and the A feed dispatcher were
+above the limit too (119,738, 72,597, 52,424, 72,301 and 64,125 cells). Each was split in the RTL
+into a parent that only connects its submodules and pieces of one row, one stage or one block unit
+each. Each new parent was proved equivalent to its former version with eqy when it was split, and
+those eqy configurations are not kept in the repository.
 
 Logic outside the pieces
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1152,6 +1179,10 @@ that are direct children of the parent.
    * - ``irz_rd_engine``, ``irz_wr_engine``, ``irz_meta_fetch``, ``irz_gemm_feed``, ``irz_spmv_unit``
      - own logic
      - 1,670, 1,052, 865, 418, 8
+   * - ``irz_gemm_scan_bfetch``, ``irz_spmm_out_pack``, ``irz_spmm_out_read_c``,
+       ``irz_gemm_feed_dispatch``
+     - own logic
+     - 1,128, 580, 80, 7
 
 The figure of the block array is that of its full-size synthesis less four issue stages, because the
 array level does not depend on ``Cfg`` beyond ``NumUnits``. The gather cache figure predates the
@@ -1199,20 +1230,25 @@ Layout results
 ~~~~~~~~~~~~~~
 
 ``syn/pnr_table.py`` prints the figures below, cells and area without fill and tap cells. The
-tag array, the fill stage of the B cache and the operand issue stage were laid out on four cores
-and the other pieces on two. The FP32 lane took longer than its estimate of 45 minutes on four
-cores, and its detailed routing used little more than one core. The index request stage of the
-SpMV unit was laid out with its pins one track apart, and the fill stage and the issue stage with
-their pins one track apart at 12%. The scaling stage was laid out on three cores with its pins
-one track apart. The last three rows were laid out with the port delays taken from the clock
-arrival at a flop of the piece, and the four above them with the delays taken from the ideal clock
-edge (Port delays, above). None of the three runs needed more than 5.5 GB.
+tag array, the fill stage of the B cache and the operand issue stage were laid out on four cores,
+the first attempt at the scaling stage on three, and the other pieces on two. The FP32 lane took
+longer than its estimate of 45 minutes on four cores, and its detailed routing used little more
+than one core. The pieces from the delivery stage of the B cache on were laid out three at a time
+on the eight cores of the machine, so their run times are longer than a run alone would take. The
+first four rows were laid out with the port delays taken from the ideal clock edge, and the others
+with the delays taken from the clock arrival at a flop of the piece (Port delays, above). Pins one
+track apart and the lower utilizations are the ``PNR_FLOW_<piece>`` settings above. The delivery
+stage of the B cache needed 7.1 GB in detailed routing, the scaling stage 4.9 GB, the emit stage of
+the SPMM gather packer 4.6 GB and the other pieces of the last rows less than 2.2 GB.
 
-The scaling stage misses hold at BC by 0.8 ps, on the path from ``read_addr_q`` of its pending
-queue to the read address of one ``fakeregfile_32x46`` macro. The macro's hold time is 50 ps and
-its clock arrives 38 ps after the flop's. Hold repair had already put a buffer on the path, and
-routing took back the last picosecond. For the second attempt, ``PNR_FLOW_spmv_scale`` keeps a hold
-margin of 20 ps in repair (``HOLD_SLACK_MARGIN``), which has not run yet.
+The first layout of the scaling stage missed hold at BC by 0.8 ps, on the path from
+``read_addr_q`` of its pending queue to the read address of one ``fakeregfile_32x46`` macro. The
+macro's hold time is 50 ps and its clock arrives 38 ps after the flop's. Hold repair had already
+put a buffer on the path, and routing took back the last picosecond. A second run with a hold
+margin of 20 ps in repair (``HOLD_SLACK_MARGIN``) stopped in clock tree synthesis, because the
+margin applied to every write data pin of the register files and repair reached the resizer's
+buffer limit after 2,597 hold buffers. The row below is the run with a margin of 5 ps, which meets
+every check with 6.6 ps of hold slack at BC.
 
 .. list-table::
    :header-rows: 1
@@ -1273,14 +1309,86 @@ margin of 20 ps in repair (``HOLD_SLACK_MARGIN``), which has not run yet.
      - 0
      - 0
      - 40 min
-   * - ``spmv_scale`` (missed)
-     - 14,168
-     - 2,943.4
-     - +657.2, +1,151.6
-     - +31.6, -0.8
+   * - ``spmv_scale``
+     - 14,298
+     - 2,952.9
+     - +640.7, +1,140.2
+     - +27.1, +6.6
      - 0
      - 0
-     - 71 min
+     - 111 min
+   * - ``spmv_dispatch``
+     - 930
+     - 86.6
+     - +1,170.0, +1,436.0
+     - +0.1, +8.5
+     - 0
+     - 0
+     - 5 min
+   * - ``vec_fetch``
+     - 1,268
+     - 160.4
+     - +1,472.0, +1,882.0
+     - +12.0, +16.6
+     - 0
+     - 0
+     - 7 min
+   * - ``convert_csr_req``
+     - 1,585
+     - 172.0
+     - +907.1, +1,324.6
+     - +22.2, +20.9
+     - 0
+     - 0
+     - 7 min
+   * - ``convert_bcsr_rdch``
+     - 1,594
+     - 185.1
+     - +1,226.6, +1,470.3
+     - +20.9, +18.7
+     - 0
+     - 0
+     - 20 min
+   * - ``spmm_gather_issue``
+     - 2,416
+     - 317.2
+     - +1,463.8, +1,606.1
+     - +28.8, +19.9
+     - 0
+     - 0
+     - 13 min
+   * - ``bcache_deliver``
+     - 20,962
+     - 3,023.4
+     - +1,012.4, +1,361.7
+     - +6.1, +8.8
+     - 0
+     - 0
+     - 87 min
+   * - ``cmd_queue``
+     - 3,028
+     - 340.7
+     - +927.2, +1,340.2
+     - +23.8, +20.7
+     - 0
+     - 0
+     - 14 min
+   * - ``cmd_apb``
+     - 4,062
+     - 434.8
+     - +1,406.5, +1,563.8
+     - +17.5, +16.9
+     - 0
+     - 0
+     - 23 min
+   * - ``spmm_gather_pack_emit``
+     - 13,634
+     - 1,872.7
+     - +1,181.6, +1,462.5
+     - +21.6, +16.2
+     - 0
+     - 0
+     - 82 min
 
 In the final constraints of each piece in the table, every port except ``clk_i`` carries its own
 minimum and maximum delay, ``rst_ni`` included. The first runs of ``block_issue`` and
@@ -1288,12 +1396,17 @@ minimum and maximum delay, ``rst_ni`` included. The first runs of ``block_issue`
 of ``bcache_fill`` at 3% was stopped in detailed routing for its memory. The first layout of
 ``rd_engine_port`` (48 ``fakeregfile_32x46`` macros at 43% utilization) stopped in global routing
 with congestion after 30 extra iterations, and clock tree synthesis left one hold violation of
--81.3 ps at a flop fed straight from the ports. For the second attempt the piece gets 25% and a
-macro halo of 4 um. A run with a halo of 8 um stopped in macro placement after 2 minutes, because
-the 48 macros with that halo did not leave room for the cells, and the second attempt has not run
-since. ``make pnr`` does not yet
-pass, because most pieces have not been run, eight pieces are above the limit and the logic outside
-the pieces is not laid out.
+-81.3 ps at a flop fed straight from the ports. The second attempt, at 25% with a macro halo of
+4 um, finished global routing without overflow (25% of the routing resources used, 611 mm of wire),
+but detailed routing was stopped by the kernel at 11.1 GB, 22 minutes into its first pass, while
+two other layouts shared the machine. A run with a halo of 8 um had stopped in macro placement
+after 2 minutes, because the 48 macros with that halo did not leave room for the cells. The A
+buffer of the A feed (``gemm_feed_abuf``) was stopped in its second pass of detailed routing after
+70 minutes at 9.2 GB, to free the machine for other checks. The send stage of the SPMM output
+packer (``spmm_out_pack_send``) was stopped by the kernel at 5.3 GB in its third pass of detailed
+routing, with 2 violations left, when the machine ran short of memory. ``make pnr`` does not yet pass,
+because most pieces have not been run, three pieces are above the limit and the logic outside the pieces is not laid
+out.
 
 Gate-level simulation
 ---------------------
@@ -1520,7 +1633,10 @@ testbench passes Verilator ``--lint-only``.
 Results
 ~~~~~~~
 
-``make gate-test`` passes on the netlist of the table above: the test ``spmv_hand_fp32_4x4`` ran
+Both checks ran on the netlist of the table above, synthesized before the SPMM output packer, the
+old C reader, the SPMM gather packer, the B fetch of the row scan and the A feed dispatcher were
+split into pieces for layout, and have not run since. ``make gate-test`` passes on that netlist:
+the test ``spmv_hand_fp32_4x4`` ran
 4,000 cycles on the gates of every part and the RTL of the block array and printed ``PASS``, in
 199 s of simulation at about 20 cycles a second. The target took 87 minutes with ``GATE_JOBS=2``,
 most of it in the 18 part libraries (8.9 GB on disk). The largest, ``irz_scale``, took 1,935 s

@@ -13,25 +13,28 @@ Features not in this build
    * - Item
      - Reason
    * - ``make pnr``, ``make gate``
-     - Not complete. Six of the 63 pieces in doc/flow.rst are laid out and meet every check
-       (``bcache_tags``, ``bcache_fill``, ``mac_int8``, ``fma_fp32``, ``block_issue``,
-       ``spmv_unit_idx_req``). The first layout of the scaling stage misses hold by 0.8 ps (Scaling
-       stage layout, below), and the first layout of the read engine port did not finish (Read
-       engine port layout, below). The other 47 pieces within the limit have not been run, about 58
-       hours on four cores one after another. The netlist of the top at ``IrzTestCfg`` (5,127,559
-       cells without the block array, ``make gate``) passes the top-level test
-       ``spmv_hand_fp32_4x4`` in Verilator (``make gate-test``) and the reset check in Icarus
-       (``make gate-reset``). The reset check simulates only the cone of the control outputs
-       (3,049,126 cells), because Icarus cannot hold the whole netlist, and needs a memory limit of
-       16 GB. The block array is RTL, not gates, in both checks, because its four block units map
-       to about 5.4 million cells. Only one top-level test has run on the gates.
+     - Not complete. 16 of the 69 pieces in doc/flow.rst are laid out and meet every check. Three
+       runs were stopped in detailed routing and have not been run again: the read engine port
+       (Read engine port layout, below) and the send stage of the SPMM output packer, both by the
+       kernel for memory while other layouts or CI shared the machine, and the A buffer of the A
+       feed, to free the machine for CI. The other 47 pieces within the limit have not been run,
+       about 67 hours on four cores one after another, and three pieces are above the limit
+       (below). The netlist of the top at ``IrzTestCfg`` (5,127,559 cells without the block array,
+       ``make gate``) passes the top-level test ``spmv_hand_fp32_4x4`` in Verilator
+       (``make gate-test``) and the reset check in Icarus (``make gate-reset``). The reset check
+       simulates only the cone of the control outputs (3,049,126 cells), because Icarus cannot hold
+       the whole netlist, and needs a memory limit of 16 GB. The block array is RTL, not gates, in
+       both checks, because its four block units map to about 5.4 million cells. Only one top-level
+       test has run on the gates, and it ran before the RTL split of five layout pieces, which
+       eqy proved equivalent to the former modules.
    * - Layout pieces above the limit
-     - Eight pieces are above 40,000 cells at ``IrzTestCfg``: ``spmm_out_pack`` 119,738,
-       ``spmm_out_read_c`` 72,597, ``gemm_scan_bfetch`` 72,301, ``gemm_feed_dispatch`` 64,125,
-       ``convert_bcsr_vpack`` 58,478, ``gemm_merge_core`` 52,553, ``bcache_data`` 52,477 and
-       ``spmm_gather_pack`` 52,424. Their only submodules are flop FIFOs, whose type parameter cannot
-       be set from the flow, or RAM wrappers, so only an RTL change can split them further. Scaled
-       from the tag array, they would need 16 to 38 GB in detailed routing.
+     - Three pieces are above 50,000 cells at ``IrzTestCfg``: ``convert_bcsr_vpack`` 58,478,
+       ``gemm_merge_core`` 52,553 and ``bcache_data`` 52,477. Their only submodules are flop FIFOs,
+       whose type parameter cannot be set from the flow, or RAM wrappers, so only an RTL change can
+       split them further, as was done for the SPMM output packer, the old C reader, the SPMM gather
+       packer, the B fetch of the row scan and the A feed dispatcher. Scaled from the tag array, they
+       would need 16 to 18 GB in detailed routing. ``out_asm`` (44,874) and ``cmd_check`` (40,087)
+       are just above 40,000 and are kept whole in the plan.
    * - Logic outside the layout pieces
      - The logic of each parent outside its pieces is not laid out, because the flow's hierarchical
        mode (``BLOCKS``) is not used: the block array level (about 408,700 cells), the four block
@@ -162,13 +165,10 @@ Weaknesses
        clock tree synthesis left one hold violation of -81.3 ps at ``r_valid_q``, whose inputs come
        straight from the ports at the SDC's 20 ps minimum input delay while the flop's clock arrives
        after the tree's insertion delay. The port delays now count from the clock arrival at a flop
-       of the piece (doc/flow.rst, Port delays), which removes that kind of violation. A second
-       attempt at 25% with a macro halo of 4 um has not run.
-   * - Scaling stage layout
-     - The first layout of ``irz_spmv_scale`` at ``IrzTestCfg`` (``make pnr UNIT=spmv_scale``)
-       routes every net without a DRC violation and meets setup, but misses hold at BC by 0.8 ps on
-       one path from a flop of the pending queue to the read address of a register file macro.
-       The second attempt, with a 20 ps hold margin in repair, has not run.
+       of the piece (doc/flow.rst, Port delays), which removes that kind of violation. The second
+       attempt, at 25% with a macro halo of 4 um, finished global routing without overflow, but its
+       detailed routing was stopped by the kernel at 11.1 GB while two other layouts shared the
+       machine. It needs the machine nearly to itself and has not been run again.
    * - Paths between units
      - Every unit is synthesized alone with 560 ps input and output budgets. Many valid outputs are
        gated by the kill or flush input, the top routes the SPMM channels through multiplexers

@@ -161,7 +161,7 @@ and the connections between them, has no run of its own.
 
 `make pnr` lays the units out at the reduced configuration `IrzTestCfg` from syn/config.mk and
 syn/constraint.sdc, with `Cfg` set by the flow's top-level parameter override, by submodule where a
-unit is still past 40,000 cells (63 pieces, listed in doc/flow.rst). syn/pnr_table.py reads each
+unit is still past 40,000 cells (69 pieces, listed in doc/flow.rst). syn/pnr_table.py reads each
 piece's reports:
 
 | piece | cells | area (um2) | setup WC / BC (ps) | hold WC / BC (ps) | unrouted nets | DRC | measured by |
@@ -172,18 +172,29 @@ piece's reports:
 | irz_spmv_unit_idx_req (index requests of a SpMV unit) | 5,250 | 615.2 | +633.9 / +1,279.3 | +4.9 / +5.5 | 0 | 0 | `make pnr UNIT=spmv_unit_idx_req` (32 min with 2 cores) |
 | irz_bcache_fill (B cache fill stage) | 4,301 | 564.7 | +1,373.9 / +1,526.0 | +12.2 / +8.2 | 0 | 0 | `make pnr UNIT=bcache_fill` (31 min with 4 cores) |
 | irz_block_issue (operand issue of a block unit) | 5,739 | 809.3 | +912.6 / +1,496.2 | +34.0 / +26.5 | 0 | 0 | `make pnr UNIT=block_issue` (40 min with 4 cores) |
-| irz_spmv_scale (SpMV scaling stage), missed | 14,168 | 2,943.4 | +657.2 / +1,151.6 | +31.6 / **-0.8** | 0 | 0 | `make pnr UNIT=spmv_scale` (71 min with 3 cores) |
+| irz_spmv_scale (SpMV scaling stage), second attempt | 14,298 | 2,952.9 | +640.7 / +1,140.2 | +27.1 / +6.6 | 0 | 0 | `make pnr UNIT=spmv_scale` (111 min with 2 cores) |
+| irz_bcache_deliver (B cache delivery walk) | 20,962 | 3,023.4 | +1,012.4 / +1,361.7 | +6.1 / +8.8 | 0 | 0 | `make pnr UNIT=bcache_deliver` (87 min with 2 cores) |
+| irz_spmv_dispatch (row dispatch of the SpMV path) | 930 | 86.6 | +1,170.0 / +1,436.0 | +0.1 / +8.5 | 0 | 0 | `make pnr UNIT=spmv_dispatch` (5 min with 2 cores) |
+| irz_vec_fetch (read stream of the vector unit) | 1,268 | 160.4 | +1,472.0 / +1,882.0 | +12.0 / +16.6 | 0 | 0 | `make pnr UNIT=vec_fetch` (7 min with 2 cores) |
+| irz_convert_csr_req (index requests of the CSR converter) | 1,585 | 172.0 | +907.1 / +1,324.6 | +22.2 / +20.9 | 0 | 0 | `make pnr UNIT=convert_csr_req` (7 min with 2 cores) |
+| irz_convert_bcsr_rdch (read channel of the BCSR converter) | 1,594 | 185.1 | +1,226.6 / +1,470.3 | +20.9 / +18.7 | 0 | 0 | `make pnr UNIT=convert_bcsr_rdch` (20 min with 2 cores) |
+| irz_spmm_gather_issue (row issue of the SPMM gather) | 2,416 | 317.2 | +1,463.8 / +1,606.1 | +28.8 / +19.9 | 0 | 0 | `make pnr UNIT=spmm_gather_issue` (13 min with 2 cores) |
+| irz_cmd_queue (one command queue) | 3,028 | 340.7 | +927.2 / +1,340.2 | +23.8 / +20.7 | 0 | 0 | `make pnr UNIT=cmd_queue` (14 min with 2 cores) |
+| irz_cmd_apb (APB registers) | 4,062 | 434.8 | +1,406.5 / +1,563.8 | +17.5 / +16.9 | 0 | 0 | `make pnr UNIT=cmd_apb` (23 min with 2 cores) |
+| irz_spmm_gather_pack_emit (block packing of the SPMM gather) | 13,634 | 1,872.7 | +1,181.6 / +1,462.5 | +21.6 / +16.2 | 0 | 0 | `make pnr UNIT=spmm_gather_pack_emit` (82 min with 2 cores) |
 
-The scaling stage misses hold at BC by 0.8 ps on one path from a flop to a register file macro
-(doc/known_issues.rst). The last three rows were laid out with the port delays counted from the
-clock arrival at a flop of the piece, and the four above them with the delays counted from the ideal clock edge, which is
-stricter for hold at the ports (doc/flow.rst). The other 56 pieces of the plan in doc/flow.rst have
-no layout yet, and the first layout of the read engine port stopped in global routing with
-congestion (doc/known_issues.rst). `make gate` synthesizes the top at `IrzTestCfg` in
+The first four rows were laid out with the port delays counted from the ideal clock edge, which is
+stricter for hold at the ports, and the others with the delays counted from the clock arrival at a
+flop of the piece (doc/flow.rst). The first layout of the scaling stage missed hold at BC by 0.8 ps,
+and the second, with a hold margin of 5 ps in repair, meets every check. Pieces laid out on two
+cores shared the machine with two other layouts. The other 53 pieces of the plan have no figure:
+47 have not been run, three are above the limit, and three runs were stopped in detailed routing,
+two by the kernel for memory and one to free the machine (doc/known_issues.rst). `make gate` synthesizes the top at `IrzTestCfg` in
 parts (5,127,559 cells), with the block array kept as RTL because its four block units map to about
 5.4 million cells, and runs two checks on the netlist with every standard cell replaced by its
-liberty function (dv/gate/cells.py). The top-level test `spmv_hand_fp32_4x4` passes in Verilator
-(`make gate-test`, 87 minutes with `GATE_JOBS=2`), with each synthesized part built as a library of
+liberty function (dv/gate/cells.py). Both checks ran before five layout pieces were split in the
+RTL. The top-level test `spmv_hand_fp32_4x4` passes in Verilator (`make gate-test`, 87 minutes with
+`GATE_JOBS=2`), with each synthesized part built as a library of
 its own, because no Verilator run can hold the whole netlist on this machine. The reset check runs
 in Icarus on the cone of the control outputs, the 3,049,126 cells and the macros and black boxes
 that can reach them (dv/gate/cone.py), because Icarus cannot hold the whole netlist either.
