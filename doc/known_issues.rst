@@ -113,10 +113,10 @@ Weaknesses
        test runner therefore builds the top a second time from an empty folder when the first build
        fails, which costs one more build whenever it happens.
    * - CI run time
-     - The last full ``.ci/run`` in a fresh clone took 59 minutes on eight cores, past the 30-minute
-       aim: lint 2, test 27 (the top-level build with coverage about 15 of them), coverage 1,
-       mutants 27 and formal 3, with ``elab`` beside them. All 1,118 checks passed. The gate reset
-       check shared the machine with it for its first 25 minutes. The mutant runner runs at most a
+     - The last full ``.ci/run`` in a fresh clone took 64 minutes on eight cores, past the 30-minute
+       aim: lint 2, test 30 (the top-level build with coverage about 15 of them), coverage 1,
+       mutants 29 and formal 2, with ``elab`` beside them. All 1,118 checks passed. Layouts shared
+       the machine with it for its first 45 minutes. The mutant runner runs at most a
        quarter of its rows on the block array and SpMV testbenches at once, each with three compile
        jobs, so that they fit in memory. The compiler cache helps the mutant rows little, because
        Verilator regenerates most of a testbench's C++ when one module changes.

@@ -922,8 +922,8 @@ test) is listed in ``dv/tests/known_failing.txt`` is printed as KNOWN-FAIL and d
 target, in the same way as a known failing test.
 
 The regression of ``make test`` (19 unit testbenches with 320 tests, the model self-check and case
-generation, 493 top-level cases and 26 at ``IrzTestCfg``, 841 passed) reached 99.7% of 6,431 lines
-and 99.2% of 2,798 branches in ``rtl/``, against the requirement of 90% (``make coverage``), and hit
+generation, 493 top-level cases and 26 at ``IrzTestCfg``, 841 passed) reached 99.7% of 6,439 lines
+and 99.2% of 2,808 branches in ``rtl/``, against the requirement of 90% (``make coverage``), and hit
 all 191 cover points. The four ``cp_rd<p>_ids_128`` points were removed before that run, because no
 command can hold every read ID of a port (doc/known_issues.rst, Read IDs held per port), and the
 four ``cp_rd<p>_id_reuse_close`` points were added. At 3,000 cycles of read latency

@@ -108,7 +108,7 @@ Each figure names the make target that measured it. Targets are those of the req
 | top-level simulation speed on `spmv_perf_fp32_8192` | about 2,470 cycles per second (280 before the FMA lanes were evaluated by stage), measured before the gather directory kept its flops per line and not measured since | at least 2,000 | `make perf` |
 | self-checking tests: nineteen unit testbenches (320 tests), the model self-check and case generation, 493 top-level cases at the default configuration and 26 at `IrzTestCfg`, against the reference model | 841 passed, 0 failed | all pass | `make test` |
 | mutants (40 rows over seventeen units) | 37 killed, 1 proved equivalent by eqy, 2 survivors waived with their reasons | every row killed or justified, at most two waived | `make mutants` |
-| line and branch coverage of `rtl/` over the regression | 99.7% of 6,431 lines, 99.2% of 2,798 branches; 191 of 191 cover points hit | 90%, and the test plan's cover points | `make coverage` after `make test` |
+| line and branch coverage of `rtl/` over the regression | 99.7% of 6,439 lines, 99.2% of 2,808 branches; 191 of 191 cover points hit | 90%, and the test plan's cover points | `make coverage` after `make test` |
 | formal, FIFO, RAM FIFO and skid buffer | unbounded (abc pdr) | | `make formal` (proofs `fifo`, `fifo_ram`, `skid`) |
 | formal, command queues 0 and 1 with the sequencer and record stage: records in commit order, none lost or repeated, completion ring slots and flow control | unbounded (k-induction, depth 2), 19 s | | `make formal` (proof `cmd_queue`) |
 | formal, output assembler entries: row pointers never decrease, column indices strictly increase in a row and stay below cap | unbounded (k-induction, depth 6), 19 s | | `make formal` (proof `out_asm`) |
@@ -119,7 +119,7 @@ Each figure names the make target that measured it. Targets are those of the req
 | formal, read engine: no ID reused while owed, per-client order, beats to the right client | bounded, 13 cycles, 43 s; ID table and reorder slots full (cycle 5), 2-beat client output queue full (11), an ID, a slot and the queue's first entry reused (12); the return bound cannot fail within the depth | | `make formal` (proofs `rd_engine`, `rd_engine_reach`) |
 | formal, write engine: AW form, W count and order, kill and idle | bounded, 14 cycles, 13 s; AW queue full (6), burst slots, 4-beat staging buffer and W queue full (8), AW and W queues wrapped (9), B tag queue full (10), W beat read past the staging wrap (13) | | `make formal` (proofs `wr_engine`, `wr_engine_reach`) |
 | formal, write engine: every strobed byte inside its region | bounded, 10 cycles, 16 s; reaches every state above up to cycle 9, not the full B tag queue or the read past the staging wrap | | `make formal` (proof `wr_engine_region`) |
-| `.ci/run` (lint, elab, test, coverage, mutants, formal) in a fresh clone on eight cores | 59 minutes (lint 2, test 27, coverage 1, mutants 27, formal 3, elab beside them), 1,118 checks passed and 0 failed; the gate reset check ran beside the first 25 minutes of it | aim of 30 minutes | `.ci/run` |
+| `.ci/run` (lint, elab, test, coverage, mutants, formal) in a fresh clone on eight cores | 64 minutes (lint 2, test 30, coverage 1, mutants 29, formal 2, elab beside them), 1,118 checks passed and 0 failed; two layouts ran beside the first 10 minutes and one beside the first 45 | aim of 30 minutes | `.ci/run` |
 | read engine, beats per cycle per port at 300 + 100 cycles latency | 1.00 on each port | 1 | `make test-unit UNIT=rd_engine` (test `rd_rate_default_cfg`) |
 | write engine, beats per cycle per port, 4-beat bursts | 1.00 on each port | 1 | `make test-unit UNIT=wr_engine` (test `wr_throughput_burst4`) |
 | B cache, FP32 blocks per cycle on hits | 1.000 | 1 | `make test-unit UNIT=bcache` (test `bc_rate_fp32_default_cfg`) |
