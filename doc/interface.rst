@@ -129,10 +129,16 @@ write with WRITE_ERROR. An error response to a completion-record write is descri
 Reset
 -----
 
-While ``rst_ni`` is low, and for two cycles after it rises, every AXI valid and ready output is low,
-PREADY is low and ``irq_o`` is low. No transfer is accepted in that time. An APB access that starts
-in the first cycle after reset waits with PREADY low and then completes normally, and sees the reset
-values of the register map. Transactions outstanding on AXI when reset is asserted are abandoned. The
+Reset is released in two steps. The synchronizer at the top takes ``rst_ni`` through two flops, and
+every unit, the command processor and the read and write engines included, then takes the
+synchronized reset through a reset stage of its own of two more flops. All stages have the same
+depth, so every unit leaves reset on the same clock edge, the fourth rising edge of ``clk_i`` after
+``rst_ni`` rises. Until that edge every AXI valid and ready output is low, PREADY is low and
+``irq_o`` is low, and no transfer is accepted. The cycle that follows the fourth edge is the first
+cycle after reset. From it on RREADY and BREADY are high, and an APB access whose setup phase is in
+that cycle completes as any other access does. An APB access that starts earlier waits with PREADY
+low and then completes normally. In every case the access sees the reset values of the register
+map. Transactions outstanding on AXI when reset is asserted are abandoned. The
 memory system must be reset with the block. Reset clears every queue (no pending descriptor, word mask
 0, drop flag 0), so stale contents of the descriptor RAM are never used. Descriptors committed before
 a reset are discarded without a record, and a record whose write was outstanding at reset may or may

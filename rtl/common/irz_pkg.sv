@@ -84,6 +84,9 @@ package irz_pkg;
   localparam int unsigned CountW = 64;
   localparam int unsigned RawBlockW = 1024;
   localparam int unsigned RawVecW = 256;
+
+  // unit boundary: reset stages after the top's synchronizer, and command registers
+  localparam int unsigned UnitResetStages = 2;
   localparam int unsigned AccBlockW = 16 * 64;
 
   // axi4
