@@ -23,7 +23,9 @@ package irz_cmd_pkg;
 
   localparam int unsigned WeightW = 4;
   localparam int unsigned IrqW = NumQueues + 1;
-  localparam int unsigned StartSettle = 2;
+  // cycles from a start or kill until idle is trusted: the unit's boundary register, its busy
+  // flop, the status register at this unit's input and one spare
+  localparam int unsigned StartSettle = 4;
 
   typedef logic [QueueW-1:0] queue_idx_t;
 

@@ -246,11 +246,13 @@ module irz_cmd_seq
           if (err_any) begin
             state_q    <= SeqKill;
             kill_q     <= 1'b1;
+            age_q      <= '0;
             status_q   <= err_first.code;
             err_addr_q <= err_first.addr;
           end else if (holder_aborting) begin
             state_q  <= SeqKill;
             kill_q   <= 1'b1;
+            age_q    <= '0;
             status_q <= irz_pkg::StatusAborted;
           end else if (settled && units_idle_i) begin
             state_q    <= SeqRecord;
