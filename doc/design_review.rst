@@ -3,7 +3,7 @@ Design review
 
 The architecture was reviewed before any RTL was written by reviewers who had no part in it and who
 were given only the requirements and the plan. They worked concrete cases through the plan and
-reported the faults they could show. A second reading of the plan later added S1 and S2. The
+reported the faults they could show. A second reading of the plan later added Q1 and Q2. The
 specification of the parts that changed after the plan was read again in the same way, and the
 budget of the SpMV path was worked again, which added R14 to R17. Each row
 gives the failing case, its severity, the change made, and the test or run that covers it. The last
@@ -132,7 +132,7 @@ column says whether that test exists in this repository today.
      - moderate
      - The gather cache has 16 single-port banks interleaved on x-block address bits.
      - Top-level ``spmv_perf_fp32_8192`` (present, failing).
-   * - S1
+   * - Q1
      - A ring is full and the host writes words 0 to 15, which are dropped and set the drop flag. A
        slot frees, still holding an old descriptor, and words 16 to 31 are accepted. The doorbell is
        refused and clears the flag. A retried doorbell then committed 16 old and 16 new words, and with
@@ -142,7 +142,7 @@ column says whether that test exists in this repository today.
        commits only with all 32 bits set, and every doorbell clears the mask.
      - Command-processor unit test ``retry_rejected_doorbell`` and top-level ``queue_ring_full_drop``
        (present, passing).
-   * - S2
+   * - Q2
      - The completion ring had only a base and a size, so the engine could not tell that it was full.
        With 8 records and a slow consumer the ninth record overwrote the first before it was read.
      - serious
@@ -200,3 +200,115 @@ column says whether that test exists in this repository today.
        taken from the row pointer client, and a deeper index tag queue.
      - ``make perf``, test ``spmv_perf_fp32_8192`` (present, passing at 83.0%), with the per-unit
        stall breakdown that the testbench prints for it.
+
+Later work
+----------
+
+The plan's sections on SDDMM, on the dense operand path with SPMM in multi-row windows, and on unit
+boundaries and reset were read in the same way by two reviewers, with the requirements, the whole
+plan and the unit documents. Rows S1 to S5 concern SDDMM, P1 to P4 the dense operand path and SPMM
+windows, and U1 the unit boundaries. SDDMM and the dense operand path are not built yet, so their
+fixes are part of the plan and their tests do not exist yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - S1
+     - SDDMM FP32, 4,096 square, k = 64, 79 blocks per S row. Each B tile serves one member, and
+       tiles reached the block units through a dispatcher that takes one job per cycle, so at most
+       one product per cycle (25% busy).
+     - serious (budget)
+     - Tiles go through the dense operand path at up to four per cycle, and the staging is banked by
+       J mod 4 so each unit reads one tile per cycle.
+     - SDDMM performance case with the stall count per unit, and a dispatcher unit test at four jobs
+       per cycle (not present, SDDMM is not built).
+   * - S2
+     - Same case. B pieces on fixed element-row channels with 22 IDs per port: with a 256-byte row
+       pitch each channel uses one port, 0.25 beats per cycle per channel and 1.0 in all (25% busy),
+       while the ports sit 75% idle.
+     - serious (budget)
+     - B pieces are issued on the read channel of their port, with an SDDMM quota of at least 72 IDs
+       per port. The specification states that a row stride that is a multiple of 1 KB puts a chunk
+       on one port and recommends a padded ldb.
+     - SDDMM performance cases at ldb = 64 and ldb = 256 (not present, SDDMM is not built).
+   * - S3
+     - Same case with S1 and S2 fixed. With the staging in two halves a window computes in about 316
+       cycles but fills in about 666, so at most 67% busy (63% with the imbalance of J mod 4).
+     - serious (budget)
+     - The staging runs as a ring with room for at least three windows' chunks (about 80 KB each), so
+       fills start two windows ahead of use.
+     - SDDMM performance case (not present, SDDMM is not built).
+   * - S4
+     - SDDMM with n = 4,097 and a stored block in the last column block. Whole 256-byte pieces of rows
+       4,097 to 4,099 read up to 768 bytes past B, so an unmapped page gives READ_ERROR on a valid
+       command. k = 1 reads 1 KB per J for 16 bytes, and k = ldb = 100 makes pieces cross 256-byte
+       granules.
+     - serious (wrong status)
+     - No request for element rows at or beyond m or n, the last chunk clipped at k, and pieces split
+       at granules, as the SPMM gather does. The specification lists the beats read.
+     - Top-level SDDMM cases with m, n, k = 4,097, 4,097, 1 and 5, 7, 100 and guard pages after A and B
+       that return SLVERR (not present, SDDMM is not built).
+   * - S5
+     - SDDMM FP32, m = n = 2^20, k = 64, 79 scattered blocks per row. Windows bounded by column extent
+       put every row alone in about 50 panels of one or two blocks, about 2% busy.
+     - serious (budget)
+     - Windows are bounded by block counts (at most 32 rows, 80 distinct J and H stored blocks),
+       accumulator slots go by rank in the window in the bank of J mod 8, and a row with more than 80
+       blocks runs in segments of 80.
+     - Top-level SDDMM case on a 2^20-wide S with scattered blocks, bit-exact, with its cycle count
+       (not present, SDDMM is not built).
+   * - P1
+     - SPMM FP32, 4,096 square, 79 blocks per row, ncols = 128. A window of 32 rows from the extent
+       rule puts 2,528 A blocks in a window that is not a FIFO and whose A buffer half holds 512, so
+       unused A blocks are overwritten.
+     - serious (wrong C)
+     - SPMM's window size is also bounded by the A buffer half and the k-merge's half, as for
+       SPGEMM. The present SPMM runs one-row windows whose A half is a FIFO, so it cannot meet this
+       case.
+     - Top-level SPMM cases with A rows of 79 and 600 blocks and with empty rows, bit-exact (not
+       present).
+   * - P2
+     - Same case with ldb = 128 (row pitch 512 bytes). Element row 4k + kk always lies on two of the
+       four ports, so a channel with 22 IDs per port moves about 0.49 beats per cycle against the 0.83
+       needed (60% busy, 30% with ldb = 64).
+     - serious (budget)
+     - The gather's reads are spread so that every read channel draws on all four ports (issued on
+       the channel of their port, or rows rotated over channels by k-group).
+     - SPMM performance cases at ldb = 128 and ldb = 64 (not present, the dense operand path is not
+       built).
+   * - P3
+     - Same case. A one-member k-group gives each unit 8 products, and when the row recurs in the next
+       k-group the unit waits 5 cycles on the 13-cycle sum path (about 8%). With ncols = 16 about two
+       thirds are lost.
+     - moderate (budget)
+     - The plan no longer claims one product per cycle for one-member k-groups. The specification is
+       to state the stall bound and the budget counts it.
+     - SPMM performance cases at ncols = 128 and 16 (not present, the dense operand path is not
+       built).
+   * - P4
+     - SPMM FP32 with ncols = 8,200 (2,050 column blocks, more than H) or FP64 with ncols = 4,100,
+       with a row that has no A blocks. Panel bases taken from the k-merge's walk over B indices,
+       which dense B does not have, never arrive for a row without members, so the command hangs.
+       B metadata clients beside the old C client would also sum their quotas to 136 IDs per port.
+     - serious (hang)
+     - SPMM passes are fixed, pass p covering column blocks [pH, min((p + 1)H, nb)), issued for every
+       row including empty ones, with no B row table, walk or base handshake. This is how the present
+       SPMM source works (doc/spmm.rst, Passes), and SPMM's quotas stay within 128 IDs per port.
+     - Top-level ``spmm_fp32_5x6_n8200_ldb8203_ldc8210_panels`` and
+       ``spmm_fp64_6x5_n4100_ldb4100_ldc4100_panels`` (present, passing). Cases at these widths with
+       empty A rows and a row of 600 blocks are not present.
+   * - U1
+     - With the start registered in every unit, a unit is busy at the earliest in the second cycle
+       after the command start, so the command processor's two-cycle wait before it samples idle has
+       no spare cycle.
+     - moderate (race)
+     - The command processor counts the boundary registers on both start and kill before it trusts the
+       units' idle.
+     - To be named with the top-level tests of back-to-back commands and early kills.
+
