@@ -22,10 +22,10 @@ LINT_BUILDS := $(foreach c,$(COMMON_CELLS),$(c):-) \
                $(if $(TOP_LIST),irz_spgemm_top:$(TOP_LIST))
 ELAB_BUILDS := $(if $(TOP_LIST),irz_spgemm_top:$(TOP_LIST),$(LINT_BUILDS))
 
-.PHONY: help lint elab test test-unit perf coverage mutants model synth pnr gate gate-reset gate-test clean
+.PHONY: help lint elab test test-unit perf coverage mutants model synth sta-top pnr gate gate-reset gate-test clean
 
 help:
-	@echo "targets: lint elab test test-unit UNIT=<name> perf coverage mutants model synth TOP=<module> pnr [UNIT=<name>] gate clean"
+	@echo "targets: lint elab test test-unit UNIT=<name> perf coverage mutants model synth TOP=<module> sta-top pnr [UNIT=<name>] gate clean"
 
 # each shipped build is linted by its own target, so make runs them side by side
 # every rtl source must also be unchanged by verible's default format
@@ -319,6 +319,40 @@ gate:
 	@awk '{ sub("cells=", "", $$3); cells += $$3 } END { print "PASS  gate synthesis, " cells " cells" }' $(GATE_DIR)/parts.txt
 	@sed $(GATE_ARRAY_SED) $(GATE_DIR)/synth.v > $(GATE_DIR)/netlist.v
 	@$(MAKE) -s -k gate-reset gate-test
+
+# timing of the whole top at the reduced configuration, with the layout flow's sdc at the slow corner:
+# the parts of make gate keep the units as hierarchy, and the block array enters as the timing model
+# that syn/arith/block_array.sh writes from its own synthesis, because its four block units map to
+# about 5.4 million cells; STA_REUSE=1 keeps the netlists that are already built
+STA_DIR = $(abspath $(BUILD)/sta-top)
+STA_FLOW_LIBS = $(shell $(MAKE) -s -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) IRZ_ROOT=$(CURDIR) \
+  IRZ_TOP=irz_gate_top print-LIB_FILES 2> /dev/null | sed -n 's/^LIB_FILES: //p')
+STA_SUMMARY = ^(units|worst path|worst inter-unit path|feedthroughs|port paths through a unit|worst slack|tns)
+
+sta-top:
+	@[ -n "$(FLOW_HOME)" ] || { echo "FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(STA_DIR) $(GATE_DIR)
+	@if [ -z "$(STA_REUSE)" ] || [ ! -s $(GATE_DIR)/synth.v ]; then \
+	  files="$$($(PYTHON) dv/run_tests.py --list-files rtl/common.f rtl/irz_spgemm.f) $(abspath dv/gate/irz_gate_top.sv)"; \
+	  dv/gate/synth.sh $(GATE_DIR) $(GATE_DIR)/synth.v $$files > $(GATE_DIR)/synth.log 2>&1 || \
+	    { echo "FAIL  sta-top synthesis of the parts ($(GATE_DIR)/synth.log)"; exit 1; }; \
+	fi
+	@BUILD=$(abspath $(BUILD)) REUSE=$(STA_REUSE) syn/arith/block_array.sh > $(STA_DIR)/array.log 2>&1 && \
+	  [ -s $(abspath $(BUILD))/arith-synth/irz_block_array.lib ] || \
+	  { echo "FAIL  sta-top block array model ($(STA_DIR)/array.log)"; exit 1; }
+	@perl -0777 -pe 's/ #\((?:[^()]|\([^()]*\))*\)(\s+\\?\S+\s+\()/$$1/g' $(GATE_DIR)/synth.v > $(STA_DIR)/top.v
+	@LIB_FILES="$(STA_FLOW_LIBS) $(abspath $(BUILD))/arith-synth/irz_block_array.lib" NETLIST=$(STA_DIR)/top.v \
+	  DESIGN_NAME=irz_gate_top SDC_FILE=$(abspath syn/constraint.sdc) \
+	  sta -no_splash -exit syn/sta_top.tcl > $(STA_DIR)/sta.rpt 2>&1 || \
+	  { echo "FAIL  sta-top timing ($(STA_DIR)/sta.rpt)"; exit 1; }
+	@grep -E "$(STA_SUMMARY)" $(STA_DIR)/sta.rpt
+	@slack=$$(sed -n 's/^worst slack //p' $(STA_DIR)/sta.rpt | tail -1); \
+	feed=$$(sed -n 's/^feedthroughs: //p' $(STA_DIR)/sta.rpt); \
+	if [ -z "$$slack" ] || [ -z "$$feed" ] || grep -q "^worst inter-unit path: none" $(STA_DIR)/sta.rpt; then \
+	  echo "FAIL  sta-top (report incomplete, $(STA_DIR)/sta.rpt)"; exit 1; \
+	elif awk -v s="$$slack" 'BEGIN { exit !(s < 0) }' || [ "$$feed" != 0 ]; then \
+	  echo "FAIL  sta-top (worst slack $$slack ps, $$feed feedthroughs)"; exit 1; \
+	else echo "PASS  sta-top (worst slack $$slack ps)"; fi
 
 # the reset check simulates in icarus only the cells and instances that can reach a control output
 # through any number of cycles (dv/gate/cone.py), because the whole netlist needs more memory than

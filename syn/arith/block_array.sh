@@ -63,3 +63,4 @@ synth irz_block_array SYNTH_BLACKBOXES=irz_block_unit SDC_FILE="$sdc" ABC_AREA=1
 echo "irz_block_array:"
 BUILD=$(dirname "$build") "$root/syn/arith/sta.sh" irz_block_array "$sdc" "$build/irz_block_unit.lib"
 stat irz_block_array
+model irz_block_array "$build/irz_block_unit.lib"
