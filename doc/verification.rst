@@ -92,7 +92,9 @@ Host
 ~~~~
 
 The host drives APB4 with PPROT 0, PSTRB 0xF on writes and 0 on reads. It runs ``script.txt`` line by
-line, and an access can start in the first cycle after a reset. While the script waits in
+line. The first line after a reset starts its access in the cycle in which ``rst_ni`` rises, which
+is still inside the reset window, and ``delay 4`` after the reset puts the setup phase of the next
+access in the first cycle after reset. While the script waits in
 ``wait_records`` or ``wait_idle``, a second process polls Q_CPL_WRITE of every queue whose ring holds
 at least two records. Records are not consumed at other times, so a case can fill a completion ring
 on purpose. For each new slot it reads the record from memory,
@@ -211,8 +213,8 @@ Checks
      - host
    * - ``irq_o`` high while a modelled IRQ_STATUS bit is enabled, low while IRQ_ENABLE is 0
      - host
-   * - while ``rst_ni`` is low and for two cycles after, every valid and ready output, PREADY and
-       ``irq_o`` low
+   * - while ``rst_ni`` is low and up to the third rising edge after it rises, every valid and ready
+       output, PREADY and ``irq_o`` low, and with ``+release_check=1`` up to the fourth edge
      - ``irz_tb``
    * - record AWVALID within 4,096 cycles of the last data R or B handshake, not counting cycles in
        which a write port stalls AW or W
@@ -233,7 +235,8 @@ Checks
      - write memory
    * - a record is one beat with 32 strobed bytes
      - write memory
-   * - RREADY and BREADY high out of the reset window
+   * - RREADY and BREADY high out of the reset window, which ends at the fourth rising edge after
+       ``rst_ni`` rises
      - memory models
    * - no action open longer than the action limit, no run longer than the cycle limit
      - host watchdog
@@ -298,6 +301,9 @@ settings are plusargs.
    * - ``+reset_cycles=n``
      - 16
      - length of the reset at the start
+   * - ``+release_check=1``
+     - 0
+     - check the outputs of the block low at the fourth rising edge after ``rst_ni`` rises as well
    * - ``+poll_gap=n``
      - 8
      - cycles between two record polls
@@ -325,7 +331,8 @@ by the reference model are written to ``build/cases`` at test time. Both are lis
      - Contents
    * - ``reg_reset``
      - reset values of the global registers and of queues 0, 7 and 15, again after a second reset
-       that follows register writes, with the first access in the first cycle after reset
+       that follows register writes, with the first access starting in the cycle in which
+       ``rst_ni`` rises
    * - ``apb_errors``
      - unmapped and misaligned addresses, writes to read-only registers, partial PSTRB, weight 0,
        ring registers while enabled, Q_CPL_SIZE and Q_CPL_READ limits, a refused doorbell, a full
@@ -649,6 +656,55 @@ The four streams of the test list passed in 14 to 95 seconds of simulation each,
 the performance list in 25 to 710 seconds (about 28,000 to 350,000 cycles), with two simulations
 side by side and without coverage.
 
+Command boundaries and reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/model/gen_boundary.py`` writes the cases of command starts and kills that meet the boundary
+registers of the units, and of reset release. Every command result and record is bit-exact against
+the model, and every case ends with a command that completes normally.
+
+The abort sweeps cannot see the start of a command at the ports, so they write the queue's abort in
+every cycle from the one after the doorbell to 40 cycles later, and then from the one after a
+Q_ENABLE write to 8 cycles later with a second descriptor pending behind the first. Each offset gets
+its own command. The record must be ABORTED, or the command's own outcome with its output, as the
+specification permits when the record was already issued. Every pending descriptor must be ABORTED,
+and a command of the same kind on another queue, enabled right after the abort, must complete
+bit-exact. With 300 cycles of read latency no command can complete inside the sweep, so ABORTED is
+the outcome seen.
+
+The reset cases run with ``+release_check=1``. After a reset in mid-traffic the descriptors
+committed before it get no record and their output regions and completion rings are not checked.
+Every other byte, the cleared queue registers and the commands that follow are checked.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Cases
+     - Contents
+   * - ``start_after_empty_spmv_same_queue``
+     - SPMV with m = 1 and nnzb = 0 between two commands on one queue, behind and ahead of every
+       command kind, in every type, with alpha of either sign and beta zero or not
+   * - ``start_after_empty_spmv_other_queue``
+     - the same empty SPMVs on a queue of their own, taking turns with every command kind on
+       another queue, and a command that starts right after two empty ones
+   * - ``empty_spmv_back_to_back``
+     - 8 empty SPMVs posted on an enabled queue, 8 committed before the enable so that they run
+       without a gap, 8 spread over four queues, then an SPMV with data
+   * - ``abort_sweep_spmv``, ``abort_sweep_spgemm``, ``abort_sweep_convert``, ``abort_sweep_dot``
+     - abort 0 to 40 cycles after the doorbell and 0 to 8 cycles after the enable, in every type
+       (CONVERT alternates its direction)
+   * - ``reset_release_ports``
+     - resets of 1 to 10 cycles after register and window writes, with the next access starting 0
+       to 6 cycles after ``rst_ni`` rises, a read that starts in the reset window, a write and a
+       descriptor in the first cycle after reset, then an SPMV
+   * - ``reset_mid_spmm``, ``reset_mid_symbolic``, ``reset_mid_convert_csr_bcsr4``,
+       ``reset_mid_convert_bcsr4_csr``, ``reset_mid_dot``, ``reset_mid_axpy``
+     - reset 700 to 3,000 cycles into a long command with one descriptor pending behind it and one
+       on a disabled queue, the registers of both queues read as cleared, then commands of the same
+       kind on both queues. SPMV and SPGEMM are covered by ``queue_reset_mid_traffic`` and
+       ``spgemm_reset_mid_traffic``.
+
 Cover point cases
 ~~~~~~~~~~~~~~~~~
 
@@ -804,8 +860,9 @@ ahead of an older burst cannot be seen either.
        of an IRQ_ENABLE write
      - ``queue_weights_mixed``, ``spmv_irq_masked``
    * - ``cp_apb_first_cycle``, ``cp_apb_first_cycle_later_reset``
-     - an APB setup phase in the first cycle after reset, after the first reset and after a later one
-     - every case, ``tb_reg_reset``
+     - an APB setup phase in the first cycle after reset (the cycle after the fourth rising edge of
+       ``clk_i`` after ``rst_ni`` rises), after the first reset and after a later one
+     - ``reset_release_ports``, ``reset_mid_spmm``
    * - ``cp_reset_mid_read``, ``cp_reset_mid_write``, ``cp_reset_record_in_flight``
      - reset asserted with read bursts, data write bursts or a record write outstanding
      - ``queue_reset_mid_traffic``, ``queue_reset_data_write_in_flight``,

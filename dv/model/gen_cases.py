@@ -765,6 +765,7 @@ def write_list(path, lines, names, kept_first=False):
 
 
 def write_lists(folder, names, perf_names, variants):
+    import gen_boundary
     import gen_cover
     import gen_spgemm
     lines = []
@@ -774,6 +775,7 @@ def write_lists(folder, names, perf_names, variants):
         quiet = " +rd_stall=0 +wr_stall=0" if name.startswith("spmv_perf") else ""
         quiet += gen_spgemm.EXTRA_PLUSARGS.get(name, "")
         quiet += " " + gen_cover.PLUSARGS[name] if name in gen_cover.PLUSARGS else ""
+        quiet += " " + gen_boundary.PLUSARGS[name] if name in gen_boundary.PLUSARGS else ""
         lines.append("%s +case=%s/%s +seed=%d%s\n" % (name, root, name, seed, quiet))
     for seed, (name, case_name, plusargs) in enumerate(variants, len(names) + 1):
         lines.append("%s +case=build/cases/%s +seed=%d %s\n" % (name, case_name, seed, plusargs))
@@ -809,6 +811,7 @@ def main():
                              "(implies every case)")
     args = parser.parse_args()
 
+    import gen_boundary
     import gen_commands
     import gen_cover
     import gen_spgemm
@@ -824,6 +827,7 @@ def main():
     makers += list(gen_commands.command_cases())
     makers += list(gen_cover.cover_cases())
     makers += list(gen_stream.stream_cases())
+    makers += list(gen_boundary.boundary_cases())
     only = set(args.only.split(",")) if args.only else None
     names, perf_names, written = [], [], 0
     start = time.time()

@@ -3,7 +3,7 @@ import os
 import numpy as np
 
 from irz_memory import BEAT, Memory, beats_of
-from irz_model import (ABORTED, BAD_COLIDX, BAD_ROWPTR, BOUNDS, DEFAULT_BUILD, READ_ERROR,
+from irz_model import (ABORTED, BAD_COLIDX, BAD_ROWPTR, BOUNDS, DEFAULT_BUILD, OK, READ_ERROR,
                        WRITE_ERROR, CommandQueues, Engine, Outcome, descriptor_faults,
                        output_regions)
 
@@ -218,9 +218,13 @@ class Case:
                     out.write("record %x %d %s %s\n" % (q, index, " ".join("%08x" % w for w in words),
                                                         " ".join("%08x" % m for m in masks)))
                     if (q, index) in self.others:
-                        assert index == len(self.records[q]) - 1, \
-                            "%s: a record with two outcomes must be the last of its queue" % self.name
+                        first = words[1] >> 16 & 0xF
                         words, masks, _ = self.others[(q, index)]
+                        # either outcome halts the queue or neither does, so later records agree
+                        assert index == len(self.records[q]) - 1 or \
+                            {first, words[1] >> 16 & 0xF} <= {OK, ABORTED}, \
+                            "%s: a record with two outcomes that can halt must be the last of its " \
+                            "queue" % self.name
                         out.write("record_other %x %d %s %s\n" % (
                             q, index, " ".join("%08x" % w for w in words),
                             " ".join("%08x" % m for m in masks)))

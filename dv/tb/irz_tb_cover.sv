@@ -25,6 +25,7 @@ module irz_tb_cover #(
   localparam int unsigned LongRowBlocks = 512;
   localparam int unsigned ScanRowLimit = 65536;
   localparam int unsigned IrqClearWindow = 4;
+  localparam int unsigned ReleaseEdges = 4;
   localparam longint unsigned HighDimension = 64'h7FFF_FFF0;
   localparam longint unsigned DimensionLimit = 64'h8000_0000;
   localparam longint unsigned CountLimit = 64'h1_0000_0000;
@@ -998,12 +999,12 @@ module irz_tb_cover #(
       dot_partial_next = '0;
       axpy_partial_next = '0;
 
-      // first access after reset
-      if (apb_req_i.psel && !apb_req_i.penable && since_reset == 0) begin
+      // first access after reset, setup phase right after the fourth edge
+      if (apb_req_i.psel && !apb_req_i.penable && since_reset == ReleaseEdges) begin
         hit_next.apb_first_cycle = 1'b1;
         if (resets > 1) hit_next.apb_first_cycle_later_reset = 1'b1;
       end
-      if (since_reset < 2) since_reset++;
+      if (since_reset <= ReleaseEdges) since_reset++;
 
       // apb
       if (apb_req_i.psel && apb_req_i.penable && apb_rsp_i.pready) begin
