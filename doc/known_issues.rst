@@ -65,6 +65,22 @@ Targets
        single-beat burst at about 0.5 beats per cycle per port, so the figure holds only while write
        responses return within about 250 cycles (128 bursts outstanding per port).
 
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tests
+     - Reason
+   * - ``reset_release_ports``, ``reset_mid_spmm``, ``reset_mid_symbolic``,
+       ``reset_mid_convert_csr_bcsr4``, ``reset_mid_convert_bcsr4_csr``, ``reset_mid_dot``,
+       ``reset_mid_axpy``
+     - The units do not have their reset stages yet, so the block leaves reset one edge before the
+       specification says. RREADY of read port 0 is sampled high at the fourth rising edge after
+       ``rst_ni`` rises (cycle 20 of the first reset), where ``+release_check=1`` expects it low.
+       Without that check the same cases pass.
+
 Weaknesses
 ----------
 

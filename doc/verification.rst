@@ -331,8 +331,8 @@ by the reference model are written to ``build/cases`` at test time. Both are lis
      - Contents
    * - ``reg_reset``
      - reset values of the global registers and of queues 0, 7 and 15, again after a second reset
-       that follows register writes, with the first access starting in the cycle in which
-       ``rst_ni`` rises
+       that follows register writes. The first access starts in the cycle in which ``rst_ni`` rises,
+       and the first after the second reset in the first cycle after reset.
    * - ``apb_errors``
      - unmapped and misaligned addresses, writes to read-only registers, partial PSTRB, weight 0,
        ring registers while enabled, Q_CPL_SIZE and Q_CPL_READ limits, a refused doorbell, a full
@@ -862,7 +862,7 @@ ahead of an older burst cannot be seen either.
    * - ``cp_apb_first_cycle``, ``cp_apb_first_cycle_later_reset``
      - an APB setup phase in the first cycle after reset (the cycle after the fourth rising edge of
        ``clk_i`` after ``rst_ni`` rises), after the first reset and after a later one
-     - ``reset_release_ports``, ``reset_mid_spmm``
+     - ``tb_reg_reset``, ``reset_release_ports``
    * - ``cp_reset_mid_read``, ``cp_reset_mid_write``, ``cp_reset_record_in_flight``
      - reset asserted with read bursts, data write bursts or a record write outstanding
      - ``queue_reset_mid_traffic``, ``queue_reset_data_write_in_flight``,

@@ -134,8 +134,8 @@ def case_start_after_empty_same_queue():
     case.cpl(q, 16)
     tag = 0x1000
     for group in range(2):
-        case.comment("every command of the group is pending before the queue is enabled, so "
-                     "each empty SPMV starts right after a command and right before one")
+        case.comment("the group is pending before the queue is enabled, so each empty SPMV "
+                     "starts right after a command")
         for index in range(4):
             kind = KINDS[4 * group + index]
             case.post(q, small_command(case, kind, TYPES[(group + index) % 4], tag))
@@ -163,8 +163,8 @@ def case_start_after_empty_other_queue():
     case.cpl(empty, 16)
     tag = 0x2000
     for group in range(2):
-        case.comment("queue %d holds commands and queue %d empty SPMVs; with weight 1 the "
-                     "two alternate" % (busy, empty))
+        case.comment("queue %d holds commands and queue %d empty SPMVs, which alternate at "
+                     "weight 1" % (busy, empty))
         for index in range(4):
             kind = KINDS[4 * group + index]
             case.post(busy, small_command(case, kind, TYPES[(group + index) % 4], tag + index))
