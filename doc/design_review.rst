@@ -310,5 +310,8 @@ fixes are part of the plan and their tests do not exist yet.
      - moderate (race)
      - The command processor counts the boundary registers on both start and kill before it trusts the
        units' idle.
-     - To be named with the top-level tests of back-to-back commands and early kills.
+     - Top-level ``start_after_empty_spmv_same_queue``, ``start_after_empty_spmv_other_queue`` and
+       ``empty_spmv_back_to_back`` (empty SPMV commands right after other commands), and
+       ``abort_sweep_spmv``, ``abort_sweep_spgemm``, ``abort_sweep_convert`` and ``abort_sweep_dot``
+       (aborts swept over the first cycles of a command) (present).
 
