@@ -6,6 +6,10 @@ read_verilog $::env(NETLIST)
 link_design $::env(DESIGN_NAME)
 read_sdc $::env(SDC_FILE)
 
+# before placement the staged reset of a unit drives every flop through one unbuffered net, so its
+# recovery and removal checks are left to the layout, which buffers that net
+set sta_recovery_removal_checks_enabled 0
+
 # the units are the instances of the top; cells of the top itself are its glue
 set units {}
 foreach cell [get_cells *] {
