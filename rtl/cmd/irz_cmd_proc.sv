@@ -35,6 +35,50 @@ module irz_cmd_proc
     $error("irz_cmd_proc: the register map fixes 16 queues of 8 slots");
   end
 
+  logic rst_n;
+
+  // reset stage
+  irz_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  // unit status, registered at the boundary
+  logic                                  status_idle_q;
+  logic              [NumErrSources-1:0] status_err_valid_q;
+  irz_pkg::irz_err_t                     status_err_q       [NumErrSources];
+  logic                                  status_invalid_q;
+  logic                                  status_overflow_q;
+  logic              [             63:0] status_count_q;
+  logic              [             63:0] status_result_q;
+  logic                                  status_cap_q;
+  logic              [              2:0] status_busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      status_idle_q      <= 1'b1;
+      status_err_valid_q <= '0;
+      status_invalid_q   <= 1'b0;
+      status_overflow_q  <= 1'b0;
+      status_cap_q       <= 1'b0;
+      status_busy_q      <= '0;
+    end else begin
+      status_idle_q      <= units_idle_i;
+      status_err_valid_q <= err_valid_i;
+      status_invalid_q   <= flag_invalid_i;
+      status_overflow_q  <= flag_overflow_i;
+      status_cap_q       <= cap_overflow_i;
+      status_busy_q      <= perf_busy_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    status_err_q    <= err_i;
+    status_count_q  <= count_i;
+    status_result_q <= result_i;
+  end
+
   // register access
   logic                 [          NumQueues-1:0]               queue_access;
   logic                                                         queue_write;
@@ -105,8 +149,8 @@ module irz_cmd_proc
   logic                 [                   63:0]               perf_cycles_q;
   logic                 [                   63:0]               perf_busy_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       busy_q        <= 1'b0;
       perf_cycles_q <= '0;
       perf_busy_q   <= '0;
@@ -114,10 +158,10 @@ module irz_cmd_proc
       busy_q <= busy;
       if (busy && !busy_q) begin
         perf_cycles_q <= 64'd1;
-        perf_busy_q   <= 64'(perf_busy_i);
+        perf_busy_q   <= 64'(status_busy_q);
       end else if (busy) begin
         perf_cycles_q <= perf_cycles_q + 64'd1;
-        perf_busy_q   <= perf_busy_q + 64'(perf_busy_i);
+        perf_busy_q   <= perf_busy_q + 64'(status_busy_q);
       end
     end
   end
@@ -128,7 +172,7 @@ module irz_cmd_proc
       .apb_rsp_t(apb_rsp_t)
   ) u_apb (
       .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
+      .rst_ni        (rst_n),
       .apb_req_i     (apb_req_i),
       .apb_rsp_o     (apb_rsp_o),
       .queue_access_o(queue_access),
@@ -159,7 +203,7 @@ module irz_cmd_proc
   for (genvar q = 0; q < NumQueues; q++) begin : gen_queue
     irz_cmd_queue u_queue (
         .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
+        .rst_ni       (rst_n),
         .access_i     (queue_access[q]),
         .write_i      (queue_write),
         .offset_i     (queue_offset),
@@ -209,7 +253,7 @@ module irz_cmd_proc
       .NumErrSources(NumErrSources)
   ) u_seq (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_ni         (rst_n),
       .eligible_i     (eligible),
       .abort_work_i   (abort_work),
       .aborting_i     (aborting),
@@ -235,14 +279,14 @@ module irz_cmd_proc
       .cmd_start_o    (cmd_start_o),
       .cmd_o          (cmd_o),
       .kill_o         (kill_o),
-      .units_idle_i   (units_idle_i),
-      .err_valid_i    (err_valid_i),
-      .err_i          (err_i),
-      .flag_invalid_i (flag_invalid_i),
-      .flag_overflow_i(flag_overflow_i),
-      .count_i        (count_i),
-      .result_i       (result_i),
-      .cap_overflow_i (cap_overflow_i),
+      .units_idle_i   (status_idle_q),
+      .err_valid_i    (status_err_valid_q),
+      .err_i          (status_err_q),
+      .flag_invalid_i (status_invalid_q),
+      .flag_overflow_i(status_overflow_q),
+      .count_i        (status_count_q),
+      .result_i       (status_result_q),
+      .cap_overflow_i (status_cap_q),
       .done_valid_o   (done_valid),
       .done_o         (done),
       .issued_i       (issued),
@@ -255,7 +299,7 @@ module irz_cmd_proc
       .OpcodeMask(OpcodeMask)
   ) u_check (
       .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
+      .rst_ni  (rst_n),
       .start_i (check_start),
       .desc_i  (check_desc),
       .done_o  (check_done),
@@ -268,7 +312,7 @@ module irz_cmd_proc
 
   irz_cmd_record u_record (
       .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
+      .rst_ni        (rst_n),
       .done_valid_i  (done_valid),
       .done_i        (done),
       .cpl_base_i    (cpl_base[done.queue_id]),
@@ -292,27 +336,27 @@ module irz_cmd_proc
 
 `ifndef SYNTHESIS
   property p_ram_one_owner;
-    @(posedge clk_i) disable iff (!rst_ni) apb_ram_we |-> apb_ram_req;
+    @(posedge clk_i) disable iff (!rst_n) apb_ram_we |-> apb_ram_req;
   endproperty
   assert property (p_ram_one_owner);
 
   property p_start_one_cycle;
-    @(posedge clk_i) disable iff (!rst_ni) cmd_start_o |=> !cmd_start_o;
+    @(posedge clk_i) disable iff (!rst_n) cmd_start_o |=> !cmd_start_o;
   endproperty
   assert property (p_start_one_cycle);
 
   property p_no_start_while_killing;
-    @(posedge clk_i) disable iff (!rst_ni) cmd_start_o |-> !kill_o;
+    @(posedge clk_i) disable iff (!rst_n) cmd_start_o |-> !kill_o;
   endproperty
   assert property (p_no_start_while_killing);
 
   property p_no_record_while_killing;
-    @(posedge clk_i) disable iff (!rst_ni) rec_valid_o |-> !kill_o;
+    @(posedge clk_i) disable iff (!rst_n) rec_valid_o |-> !kill_o;
   endproperty
   assert property (p_no_record_while_killing);
 
   property p_outputs_quiet_in_reset;
-    @(posedge clk_i) !rst_ni |-> !cmd_start_o && !kill_o && !rec_valid_o && !apb_rsp_o.pready && !irq_o;
+    @(posedge clk_i) !rst_n |-> !cmd_start_o && !kill_o && !rec_valid_o && !apb_rsp_o.pready && !irq_o;
   endproperty
   assert property (p_outputs_quiet_in_reset);
 `endif

@@ -406,6 +406,19 @@ module irz_cmd_seq
   endproperty
   assert property (p_issue_while_recording);
 
+  // the units see start and kill through their boundary registers, so idle is not read earlier
+  property p_no_record_before_settle;
+    @(posedge clk_i) disable iff (!rst_ni) cmd_start_q |=> !build_q [* StartSettle];
+  endproperty
+  assert property (p_no_record_before_settle);
+
+  property p_kill_held_to_settle;
+    @(posedge clk_i) disable iff (!rst_ni) $rose(
+        kill_q
+    ) |-> kill_q [* StartSettle + 1];
+  endproperty
+  assert property (p_kill_held_to_settle);
+
   property p_cmd_stable;
     @(posedge clk_i) disable iff (!rst_ni)
     (state_q == SeqRun || state_q == SeqKill) && !cmd_start_q |-> $stable(

@@ -33,6 +33,7 @@ module irz_spgemm_top #(
   end
 
   logic rst_n;
+  logic glue_rst_n;
 
   // command broadcast
   logic cmd_start;
@@ -72,10 +73,15 @@ module irz_spgemm_top #(
   logic spmm_src_idle;
   logic spmm_gather_idle;
 
-  // command routing of shared links, stable while a command runs
-  logic spmm_cmd;
-  logic convert_cmd;
-  logic dot_cmd;
+  // command routing of shared links, loaded with the start
+  logic spmm_sel_q;
+  logic convert_sel_q;
+  logic dot_sel_q;
+
+  // port handshakes before the reset gate
+  apb_rsp_t apb_rsp;
+  rd_req_t rd_axi_req[4];
+  wr_req_t wr_axi_req[2];
 
   // records
   logic rec_valid;
@@ -196,6 +202,36 @@ module irz_spgemm_top #(
       .rst_no(rst_n)
   );
 
+  // the glue leaves reset with the units
+  irz_rst_stage u_glue_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_n),
+      .rst_no(glue_rst_n)
+  );
+
+  // port handshakes stay low until the units leave reset
+  always_comb begin
+    apb_rsp_o = apb_rsp;
+    apb_rsp_o.pready = apb_rsp.pready && glue_rst_n;
+  end
+
+  for (genvar port = 0; port < Cfg.NumRdPorts; port++) begin : gen_rd_gate
+    always_comb begin
+      axi_rd_req_o[port] = rd_axi_req[port];
+      axi_rd_req_o[port].ar_valid = rd_axi_req[port].ar_valid && glue_rst_n;
+      axi_rd_req_o[port].r_ready = rd_axi_req[port].r_ready && glue_rst_n;
+    end
+  end
+
+  for (genvar port = 0; port < Cfg.NumWrPorts; port++) begin : gen_wr_gate
+    always_comb begin
+      axi_wr_req_o[port] = wr_axi_req[port];
+      axi_wr_req_o[port].aw_valid = wr_axi_req[port].aw_valid && glue_rst_n;
+      axi_wr_req_o[port].w_valid = wr_axi_req[port].w_valid && glue_rst_n;
+      axi_wr_req_o[port].b_ready = wr_axi_req[port].b_ready && glue_rst_n;
+    end
+  end
+
   // command processor
   irz_cmd_proc #(
       .Cfg          (Cfg),
@@ -206,7 +242,7 @@ module irz_spgemm_top #(
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
       .apb_req_i      (apb_req_i),
-      .apb_rsp_o      (apb_rsp_o),
+      .apb_rsp_o      (apb_rsp),
       .irq_o          (irq_o),
       .cmd_start_o    (cmd_start),
       .cmd_o          (cmd),
@@ -216,9 +252,9 @@ module irz_spgemm_top #(
       .err_i          (err),
       .flag_invalid_i (flag_invalid),
       .flag_overflow_i(flag_overflow),
-      .count_i        (convert_cmd ? convert_count : out_count),
-      .result_i       (dot_cmd ? vec_result : '0),
-      .cap_overflow_i (convert_cmd ? convert_cap_overflow : out_cap_overflow),
+      .count_i        (convert_sel_q ? convert_count : out_count),
+      .result_i       (dot_sel_q ? vec_result : '0),
+      .cap_overflow_i (convert_sel_q ? convert_cap_overflow : out_cap_overflow),
       .perf_busy_i    (busy_units),
       .rec_valid_o    (rec_valid),
       .rec_ready_i    (rec_ready),
@@ -233,9 +269,18 @@ module irz_spgemm_top #(
   assign flag_invalid = spmv_flag_invalid || array_flag_invalid || vec_flag_invalid;
   assign flag_overflow = spmv_flag_overflow || array_flag_overflow || vec_flag_overflow;
 
-  assign spmm_cmd = irz_opcode_e'(cmd.desc.opcode) == OpSpmm;
-  assign convert_cmd = irz_opcode_e'(cmd.desc.opcode) == OpConvert;
-  assign dot_cmd = irz_opcode_e'(cmd.desc.opcode) == OpDot;
+  // the units see the start a cycle later, so the routing is settled before any of them acts
+  always_ff @(posedge clk_i or negedge glue_rst_n) begin
+    if (!glue_rst_n) begin
+      spmm_sel_q    <= 1'b0;
+      convert_sel_q <= 1'b0;
+      dot_sel_q     <= 1'b0;
+    end else if (cmd_start) begin
+      spmm_sel_q    <= irz_opcode_e'(cmd.desc.opcode) == OpSpmm;
+      convert_sel_q <= irz_opcode_e'(cmd.desc.opcode) == OpConvert;
+      dot_sel_q     <= irz_opcode_e'(cmd.desc.opcode) == OpDot;
+    end
+  end
 
   // read engine
   irz_rd_engine #(
@@ -256,7 +301,7 @@ module irz_spgemm_top #(
       .rsp_valid_o(rd_rsp_valid),
       .rsp_ready_i(rd_rsp_ready),
       .rsp_o      (rd_rsp),
-      .axi_req_o  (axi_rd_req_o),
+      .axi_req_o  (rd_axi_req),
       .axi_rsp_i  (axi_rd_rsp_i)
   );
 
@@ -284,7 +329,7 @@ module irz_spgemm_top #(
       .rec_done_o  (rec_done),
       .rec_err_o   (rec_err),
       .rec_idle_o  (),
-      .axi_req_o   (axi_wr_req_o),
+      .axi_req_o   (wr_axi_req),
       .axi_rsp_i   (axi_wr_rsp_i)
   );
 
@@ -364,9 +409,9 @@ module irz_spgemm_top #(
       .bcol_ready_o       (bcol_ready),
       .bcol_i             (bcol),
       .fill_rd_req_valid_o(fill_req_valid),
-      .fill_rd_req_ready_i(rd_req_ready[RdBcache3:RdBcache0] & {NumFill{!spmm_cmd}}),
+      .fill_rd_req_ready_i(rd_req_ready[RdBcache3:RdBcache0] & {NumFill{!spmm_sel_q}}),
       .fill_rd_req_o      (fill_req),
-      .fill_rd_rsp_valid_i(rd_rsp_valid[RdBcache3:RdBcache0] & {NumFill{!spmm_cmd}}),
+      .fill_rd_rsp_valid_i(rd_rsp_valid[RdBcache3:RdBcache0] & {NumFill{!spmm_sel_q}}),
       .fill_rd_rsp_ready_o(fill_rsp_ready),
       .fill_rd_rsp_i      (rd_rsp[RdBcache0:RdBcache3]),
       .bblk_valid_o       (bcache_bblk_valid),
@@ -444,7 +489,7 @@ module irz_spgemm_top #(
       .cmd_i         (cmd),
       .kill_i        (kill),
       .idle_o        (out_idle),
-      .cblk_valid_i  (cblk_valid && !spmm_cmd),
+      .cblk_valid_i  (cblk_valid && !spmm_sel_q),
       .cblk_ready_o  (out_cblk_ready),
       .cblk_i        (cblk),
       .wr_valid_o    (wr_valid[WrOutAsm]),
@@ -466,13 +511,13 @@ module irz_spgemm_top #(
       .idle_o             (spmv_idle),
       .flag_invalid_o     (spmv_flag_invalid),
       .flag_overflow_o    (spmv_flag_overflow),
-      .row_valid_i        (meta_spmv_row_valid && !spmm_cmd),
+      .row_valid_i        (meta_spmv_row_valid && !spmm_sel_q),
       .row_ready_o        (spmv_row_ready_path),
       .row_i              (spmv_row),
       .idx_req_valid_o    (spmv_idx_req_valid_path),
-      .idx_req_ready_i    (meta_idx_req_ready && !spmm_cmd),
+      .idx_req_ready_i    (meta_idx_req_ready && !spmm_sel_q),
       .idx_req_o          (spmv_idx_req_path),
-      .idx_valid_i        (meta_idx_valid && !spmm_cmd),
+      .idx_valid_i        (meta_idx_valid && !spmm_sel_q),
       .idx_ready_o        (spmv_idx_ready_path),
       .idx_i              (spmv_idx),
       .a_rd_req_valid_o   (rd_req_valid[RdSpmvA3:RdSpmvA0]),
@@ -487,7 +532,7 @@ module irz_spgemm_top #(
       .x_rd_rsp_valid_i   (rd_rsp_valid[RdGather1:RdGather0]),
       .x_rd_rsp_ready_o   (rd_rsp_ready[RdGather1:RdGather0]),
       .x_rd_rsp_i         (rd_rsp[RdGather0:RdGather1]),
-      .cblk_valid_i       (cblk_valid && spmm_cmd),
+      .cblk_valid_i       (cblk_valid && spmm_sel_q),
       .cblk_ready_o       (spmm_cblk_ready),
       .cblk_i             (cblk),
       .yold_rd_req_valid_o(rd_req_valid[RdYOld]),
@@ -549,27 +594,27 @@ module irz_spgemm_top #(
 
   // spmm routing: the spmv row issue, the dispatcher inputs, the fill channels and the drain
   // belong to spmm while an spmm command runs
-  assign meta_spmv_row_ready = spmm_cmd ? spmm_row_ready : spmv_row_ready_path;
-  assign meta_idx_req_valid = spmm_cmd ? spmm_idx_req_valid : spmv_idx_req_valid_path;
-  assign spmv_idx_req = spmm_cmd ? spmm_idx_req : spmv_idx_req_path;
-  assign meta_idx_ready = spmm_cmd ? spmm_idx_ready : spmv_idx_ready_path;
+  assign meta_spmv_row_ready = spmm_sel_q ? spmm_row_ready : spmv_row_ready_path;
+  assign meta_idx_req_valid = spmm_sel_q ? spmm_idx_req_valid : spmv_idx_req_valid_path;
+  assign spmv_idx_req = spmm_sel_q ? spmm_idx_req : spmv_idx_req_path;
+  assign meta_idx_ready = spmm_sel_q ? spmm_idx_ready : spmv_idx_ready_path;
 
-  assign aload_valid = spmm_cmd ? spmm_aload_valid : gemm_aload_valid;
-  assign aload = spmm_cmd ? spmm_aload : gemm_aload;
-  assign gemm_aload_ready = aload_ready && !spmm_cmd;
-  assign feed_valid = spmm_cmd ? spmm_feed_valid : gemm_feed_valid;
-  assign feed = spmm_cmd ? spmm_feed : gemm_feed;
-  assign gemm_feed_ready = feed_ready && !spmm_cmd;
-  assign bblk_valid = spmm_cmd ? spmm_bblk_valid : bcache_bblk_valid;
-  assign bblk = spmm_cmd ? spmm_bblk : bcache_bblk;
-  assign bcache_bblk_ready = bblk_ready && !spmm_cmd;
-  assign cblk_ready = spmm_cmd ? spmm_cblk_ready : out_cblk_ready;
+  assign aload_valid = spmm_sel_q ? spmm_aload_valid : gemm_aload_valid;
+  assign aload = spmm_sel_q ? spmm_aload : gemm_aload;
+  assign gemm_aload_ready = aload_ready && !spmm_sel_q;
+  assign feed_valid = spmm_sel_q ? spmm_feed_valid : gemm_feed_valid;
+  assign feed = spmm_sel_q ? spmm_feed : gemm_feed;
+  assign gemm_feed_ready = feed_ready && !spmm_sel_q;
+  assign bblk_valid = spmm_sel_q ? spmm_bblk_valid : bcache_bblk_valid;
+  assign bblk = spmm_sel_q ? spmm_bblk : bcache_bblk;
+  assign bcache_bblk_ready = bblk_ready && !spmm_sel_q;
+  assign cblk_ready = spmm_sel_q ? spmm_cblk_ready : out_cblk_ready;
 
   for (genvar fill = 0; fill < NumFill; fill++) begin : gen_fill_route
-    assign rd_req_valid[int'(RdBcache0)+fill] = spmm_cmd ? gather_req_valid[fill] :
+    assign rd_req_valid[int'(RdBcache0)+fill] = spmm_sel_q ? gather_req_valid[fill] :
                                                            fill_req_valid[fill];
-    assign rd_req[int'(RdBcache0)+fill] = spmm_cmd ? gather_req[fill] : fill_req[fill];
-    assign rd_rsp_ready[int'(RdBcache0)+fill] = spmm_cmd ? gather_rsp_ready[fill] :
+    assign rd_req[int'(RdBcache0)+fill] = spmm_sel_q ? gather_req[fill] : fill_req[fill];
+    assign rd_rsp_ready[int'(RdBcache0)+fill] = spmm_sel_q ? gather_rsp_ready[fill] :
                                                            fill_rsp_ready[fill];
   end
 
@@ -583,20 +628,20 @@ module irz_spgemm_top #(
       .cmd_i          (cmd),
       .kill_i         (kill),
       .idle_o         (spmm_src_idle),
-      .row_valid_i    (meta_spmv_row_valid && spmm_cmd),
+      .row_valid_i    (meta_spmv_row_valid && spmm_sel_q),
       .row_ready_o    (spmm_row_ready),
       .row_i          (spmv_row),
       .idx_req_valid_o(spmm_idx_req_valid),
-      .idx_req_ready_i(meta_idx_req_ready && spmm_cmd),
+      .idx_req_ready_i(meta_idx_req_ready && spmm_sel_q),
       .idx_req_o      (spmm_idx_req),
-      .idx_valid_i    (meta_idx_valid && spmm_cmd),
+      .idx_valid_i    (meta_idx_valid && spmm_sel_q),
       .idx_ready_o    (spmm_idx_ready),
       .idx_i          (spmv_idx),
       .aload_valid_o  (spmm_aload_valid),
-      .aload_ready_i  (aload_ready && spmm_cmd),
+      .aload_ready_i  (aload_ready && spmm_sel_q),
       .aload_o        (spmm_aload),
       .feed_valid_o   (spmm_feed_valid),
-      .feed_ready_i   (feed_ready && spmm_cmd),
+      .feed_ready_i   (feed_ready && spmm_sel_q),
       .feed_o         (spmm_feed),
       .breq_valid_o   (breq_valid),
       .breq_ready_i   (breq_ready),
@@ -617,13 +662,13 @@ module irz_spgemm_top #(
       .breq_ready_o  (breq_ready),
       .breq_i        (breq),
       .rd_req_valid_o(gather_req_valid),
-      .rd_req_ready_i(rd_req_ready[RdBcache3:RdBcache0] & {NumFill{spmm_cmd}}),
+      .rd_req_ready_i(rd_req_ready[RdBcache3:RdBcache0] & {NumFill{spmm_sel_q}}),
       .rd_req_o      (gather_req),
-      .rd_rsp_valid_i(rd_rsp_valid[RdBcache3:RdBcache0] & {NumFill{spmm_cmd}}),
+      .rd_rsp_valid_i(rd_rsp_valid[RdBcache3:RdBcache0] & {NumFill{spmm_sel_q}}),
       .rd_rsp_ready_o(gather_rsp_ready),
       .rd_rsp_i      (rd_rsp[RdBcache0:RdBcache3]),
       .bblk_valid_o  (spmm_bblk_valid),
-      .bblk_ready_i  (bblk_ready && spmm_cmd),
+      .bblk_ready_i  (bblk_ready && spmm_sel_q),
       .bblk_o        (spmm_bblk)
   );
 
@@ -678,19 +723,19 @@ module irz_spgemm_top #(
 
 `ifndef SYNTHESIS
   a_no_start_while_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_n) cmd_start |-> units_idle)
+  assert property (@(posedge clk_i) disable iff (!glue_rst_n) cmd_start |-> units_idle)
   else $error("command started while a unit was busy");
 
   a_shared_links_quiet :
-  assert property (@(posedge clk_i) disable iff (!rst_n)
-      !(spmm_cmd ? (fill_req_valid != '0 || gemm_aload_valid || gemm_feed_valid ||
+  assert property (@(posedge clk_i) disable iff (!glue_rst_n)
+      !(spmm_sel_q ? (fill_req_valid != '0 || gemm_aload_valid || gemm_feed_valid ||
                     bcache_bblk_valid || spmv_idx_req_valid_path)
                  : (gather_req_valid != '0 || spmm_aload_valid || spmm_feed_valid ||
                     spmm_bblk_valid || spmm_idx_req_valid)))
   else $error("a unit drove a shared link outside its own command");
 
   a_kill_not_at_start :
-  assert property (@(posedge clk_i) disable iff (!rst_n) cmd_start |-> !kill)
+  assert property (@(posedge clk_i) disable iff (!glue_rst_n) cmd_start |-> !kill)
   else $error("command started during a kill");
 `endif
 

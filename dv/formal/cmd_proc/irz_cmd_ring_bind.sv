@@ -1,6 +1,6 @@
 bind irz_cmd_proc irz_cmd_ring_sva u_ring_sva (
     .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
+    .rst_ni        (rst_n),
     .access_i      (queue_access),
     .write_i       (queue_write),
     .offset_i      (queue_offset),

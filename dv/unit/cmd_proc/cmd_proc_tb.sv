@@ -22,6 +22,14 @@ module cmd_proc_tb;
     if (cycle > max_cycles) $fatal(1, "watchdog: %0d cycles", cycle);
   end
 
+  // flops start from random values and the staged reset may already be low, so the first edge of
+  // reset is the one that clears them; assertions start after it
+  initial begin
+    $assertoff;
+    repeat (2) @(posedge clk);
+    $asserton;
+  end
+
   // dut
   cmd_proc_apb_if apb (.clk(clk));
   logic                      irq;
@@ -241,7 +249,22 @@ module cmd_proc_tb;
     host.wr(qaddr(q, 'h00), enable);
   endtask
 
-  // stub datapath
+  // stub datapath, behind the same boundary register as a unit
+  logic     unit_start;
+  irz_cmd_t unit_cmd;
+  logic     unit_kill;
+
+  irz_cmd_reg u_unit_reg (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .cmd_start_i(cmd_start),
+      .cmd_i      (cmd),
+      .kill_i     (kill),
+      .cmd_start_o(unit_start),
+      .cmd_o      (unit_cmd),
+      .kill_o     (unit_kill)
+  );
+
   typedef enum {
     StubIdle,
     StubRun,
@@ -257,6 +280,7 @@ module cmd_proc_tb;
   int          stub_drain;
   bit          stub_late;
   bit          stub_holds = 0;
+  bit          stub_kill_ok = 0;
 
   task automatic fire_error(int source, logic [2:0] kind);
     err_valid[source] = 1'b1;
@@ -305,8 +329,9 @@ module cmd_proc_tb;
   always @(negedge clk) begin
     if (!rst_n) begin
       stub_state = StubIdle;
+      stub_kill_ok = 0;
       units_idle = 1'b1;
-      err_valid  = '0;
+      err_valid = '0;
       for (int s = 0; s < NumErr; s++) err[s] = '0;
       flag_invalid = 0;
       flag_overflow = 0;
@@ -324,9 +349,11 @@ module cmd_proc_tb;
       end
       case (stub_state)
         StubIdle: begin
-          if (kill) $fatal(1, "kill without a running command");
-          if (cmd_start) begin
-            stub_cmd = cmd;
+          // a finished command can still be killed, or see its kill settle, until its record
+          if (unit_kill && !stub_kill_ok) $fatal(1, "kill without a running command");
+          if (unit_start && unit_kill) $fatal(1, "start seen during a kill");
+          if (unit_start) begin
+            stub_cmd = unit_cmd;
             check_started_cmd();
             stub_plan  = plan_of(stub_desc);
             stub_age   = 0;
@@ -338,7 +365,7 @@ module cmd_proc_tb;
           if (cmd != stub_cmd) $fatal(1, "command changed while running");
           units_idle = 1'b0;
           stub_age++;
-          if (kill) begin
+          if (unit_kill) begin
             stub_drain = $urandom_range(0, drain_max);
             stub_state = StubDrain;
           end else if (stub_plan.err_enable && stub_age >= int'(stub_plan.err_delay)) begin
@@ -354,6 +381,7 @@ module cmd_proc_tb;
             cap_overflow = stub_plan.cap_overflow;
             count = count_of(int'(stub_cmd.queue), stub_desc, stub_cmd.seq);
             result = result_of(int'(stub_cmd.queue), stub_desc, stub_cmd.seq);
+            stub_kill_ok = 1;
             stub_state = StubIdle;
           end
         end
@@ -362,15 +390,16 @@ module cmd_proc_tb;
             fire_error((int'(stub_plan.err_source) + 3) % 4, stub_plan.err_kind + 3'd1);
             stub_late = 1;
           end
-          if (kill) begin
+          if (unit_kill) begin
             stub_drain = $urandom_range(0, drain_max);
             stub_state = StubDrain;
           end
         end
         StubDrain: begin
-          if (!kill) $fatal(1, "kill dropped before the units were idle");
+          if (!unit_kill) $fatal(1, "kill dropped before the units were idle");
           if (stub_drain == 0) begin
             units_idle = 1'b1;
+            stub_kill_ok = 1;
             flag_invalid = stub_plan.flag_invalid;
             flag_overflow = stub_plan.flag_overflow;
             stub_state = StubIdle;
@@ -512,6 +541,7 @@ module cmd_proc_tb;
         bresp_t b;
         int q;
         bit irq_flag;
+        stub_kill_ok = 0;
         check_record(rec.addr, irz_record_t'(rec.data), q, irq_flag);
         b.q = q;
         b.addr = rec.addr;
@@ -720,9 +750,11 @@ module cmd_proc_tb;
     last_due = 0;
   endtask
 
-  // reset, optionally with an access in the first cycle after it
-  task automatic do_reset(input int cycles, input bit first_access = 0);
+  // reset, optionally with an access right after rst_n rises or, with a delay of
+  // UnitResetStages, in the first cycle after the reset stage releases the unit
+  task automatic do_reset(input int cycles, input bit first_access = 0, input int first_delay = 0);
     logic [31:0] data;
+    int waited;
     @(negedge clk);
     rst_n = 0;
     apb.req = '0;
@@ -741,6 +773,11 @@ module cmd_proc_tb;
       end
     end
     rst_n = 1;
+    repeat (first_delay) begin
+      @(negedge clk);
+      if (apb.rsp.pready || rec_valid || cmd_start || kill || irq)
+        $fatal(1, "output active in the reset stage");
+    end
     if (first_access) begin
       apb.req.psel = 1;
       apb.req.penable = 0;
@@ -748,9 +785,16 @@ module cmd_proc_tb;
       apb.req.pwrite = 0;
       @(negedge clk);
       apb.req.penable = 1;
-      while (!apb.rsp.pready) @(negedge clk);
+      waited = 0;
+      while (!apb.rsp.pready) begin
+        @(negedge clk);
+        waited++;
+      end
       if (apb.rsp.pslverr || apb.rsp.prdata != IrzIdValue)
         $fatal(1, "first access after reset read %h", apb.rsp.prdata);
+      // a register read completes in the fourth cycle of its access phase
+      if (first_delay >= int'(UnitResetStages) && waited != 3)
+        $fatal(1, "first access after the reset stage took %0d cycles", waited + 1);
       @(negedge clk);
       apb.req.psel = 0;
       apb.req.penable = 0;

@@ -98,6 +98,8 @@ task automatic test_reset_values();
   check_reset_values();
   do_reset(1, 1);
   check_reset_values();
+  do_reset(2, 1, int'(UnitResetStages));
+  check_reset_values();
 endtask
 
 // every pslverr case
