@@ -56,7 +56,7 @@ Ports
        ``cmd_start_o`` until the record is issued
    * - ``kill_o``
      - out
-     - level, from the first error event or abort until ``units_idle_i`` is seen
+     - level, from the first error event or abort until the units are seen idle
    * - ``units_idle_i``
      - in
      - AND of the idle outputs of every unit
@@ -66,12 +66,27 @@ Ports
    * - ``flag_invalid_i``, ``flag_overflow_i``, ``count_i``, ``result_i``, ``cap_overflow_i``
      - in
      - command results, sampled when the command is seen idle
+   * - ``perf_busy_i``
+     - in
+     - number of block units busy in the cycle, summed into PERF_BUSY
    * - ``rec_valid_o``, ``rec_ready_i``, ``rec_o``
      - out, in, out
      - record write to the write engine's record channel
    * - ``rec_done_i``, ``rec_err_i``
      - in
      - B response of a record, in issue order
+
+The block takes ``rst_ni`` through its own reset stage (``irz_rst_stage``, ``UnitResetStages``
+flops), as every other unit does, so it leaves reset on the same edge as the datapath. Every flop of
+the block is reset from the stage.
+
+The status inputs (``units_idle_i``, ``err_valid_i``, ``err_i``, the two flags, ``count_i``,
+``result_i``, ``cap_overflow_i`` and ``perf_busy_i``) are registered at the boundary, and the
+sequencer and the performance counters see them one cycle late. The record channel, its B
+response and the APB port are not registered. No output of the block depends combinationally on
+an input, and ``cmd_start_o``, ``cmd_o`` and ``kill_o`` come straight from flops. Every unit takes
+them through its own boundary register (``irz_cmd_reg``), so a unit sees the start and the kill one
+cycle after this block raises them.
 
 Parameters are ``Cfg``, the APB types, ``NumErrSources`` (4 at the top) and ``OpcodeMask``, in
 which bit n set means that opcode n is accepted. The top keeps the default, which accepts opcodes 1
@@ -141,9 +156,10 @@ Dispatch sequence
    * - ``SeqCheck``
      - wait for the check; an abort or a bad descriptor goes to the record without a start
    * - ``SeqRun``
-     - ``cmd_start_o`` in the first cycle; wait at least two cycles, then for ``units_idle_i``
+     - ``cmd_start_o`` in the first cycle; wait for the settle count, then for the registered idle
    * - ``SeqKill``
-     - ``kill_o`` high until ``units_idle_i`` is seen, at least two cycles after the start
+     - ``kill_o`` high until the registered idle is seen after the settle count, which restarts
+       when the kill rises
    * - ``SeqRecord``
      - hand the record to ``irz_cmd_record`` and wait until it is issued
 
@@ -157,7 +173,21 @@ is before the next decision. A queue leaves ABORTING when it has no pending desc
 sequencer holds none of its descriptors, which also clears its halt.
 
 A dispatch costs about 14 cycles before ``cmd_start_o`` (decision, four RAM reads, five check
-stages) and about 4 cycles from the idle units to the record.
+stages). Once the settle count has run out, ``rec_valid_o`` rises in the fourth cycle after the
+first cycle in which ``units_idle_i`` is high.
+
+Settle count
+------------
+
+The sequencer does not trust the units' idle until ``StartSettle`` (4) cycles after
+``cmd_start_o`` or after the rise of ``kill_o``. A unit sees the start in the cycle after
+``cmd_start_o`` through its boundary register and can be busy at the earliest in the cycle after
+that. The status register adds one more cycle, so the registered idle reflects the command from the
+third cycle on, so a count of three is exact and the fourth cycle is a spare. The same count runs
+from the rise of ``kill_o``, so the idle that ends a kill is sampled only after every unit has seen
+the kill, and a kill lasts at least five cycles. With a count of two the unit testbench, whose stub
+datapath sits behind the same boundary register as a unit, sees records of commands that are still
+running.
 
 Descriptor check
 ----------------
@@ -326,7 +356,9 @@ Verification
 The unit testbench is in ``dv/unit/cmd_proc`` (top ``cmd_proc_tb``). It contains an APB host, a
 stub datapath and a record sink. The stub takes its plan from reserved word 7 of each descriptor
 (run length, error source, code and delay, same-cycle ties, a late second error, cap overflow and
-flags), so the expected record of every descriptor follows from the descriptor alone. The record
+flags), so the expected record of every descriptor follows from the descriptor alone. The stub sees
+the start, the command and the kill through an ``irz_cmd_reg``, as a unit does, so it is busy at the
+earliest in the second cycle after ``cmd_start_o``. The record
 sink has random ready, in-order B responses with random latency and injected record errors. A
 software model consumes records through Q_CPL_WRITE and Q_CPL_READ and checks the phase bit. A
 second ``irz_cmd_check`` with every opcode present is compared against a model of the check list.
@@ -338,7 +370,8 @@ The checks are written from the interface specification.
    * - Test
      - Covers
    * - ``reset_values``
-     - reset value of every register, an access in the first cycle after reset
+     - reset value of every register, an access that waits through the reset stage, and one whose
+       setup phase is in the first cycle after the stage, which completes in the usual four cycles
    * - ``apb_errors``
      - every PSLVERR case and that a refused access has no effect
    * - ``wrr_mixed_weights``

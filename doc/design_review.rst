@@ -5,7 +5,8 @@ The architecture was reviewed before any RTL was written by reviewers who had no
 were given only the requirements and the plan. They worked concrete cases through the plan and
 reported the faults they could show. A second reading of the plan later added S1 and S2. The
 specification of the parts that changed after the plan was read again in the same way, and the
-budget of the SpMV path was worked again, which added R14 to R17. Each row
+budget of the SpMV path was worked again, which added R14 to R17. The registered unit boundaries
+added R18. Each row
 gives the failing case, its severity, the change made, and the test or run that covers it. The last
 column says whether that test exists in this repository today.
 
@@ -200,3 +201,15 @@ column says whether that test exists in this repository today.
        taken from the row pointer client, and a deeper index tag queue.
      - ``make perf``, test ``spmv_perf_fp32_8192`` (present, passing at 83.0%), with the per-unit
        stall breakdown that the testbench prints for it.
+   * - R18
+     - With the start registered in every unit, a unit is busy at the earliest in the second cycle
+       after the command start, so the command processor's two-cycle wait before it samples idle
+       has no spare cycle. With its own status inputs registered as well, it samples the idle of
+       the cycle before any unit could be busy, and a short command is recorded before it has run.
+     - serious
+     - The command processor counts the boundary registers on both start and kill before it trusts
+       the units' idle. It waits four cycles after a start and after the rise of a kill, three for
+       the unit's boundary register, its busy flop and its own status register, and one spare.
+     - Unit tests of ``dv/unit/cmd_proc``, whose stub datapath sees the start and the kill through
+       ``irz_cmd_reg`` (present, passing), and the sequencer assertion that no record is built
+       within four cycles of a start.

@@ -31,6 +31,7 @@ The block has one clock and one reset. All ports are synchronous to ``clk_i`` (3
      - in
      - logic
      - asynchronous active-low reset, deasserted inside the block through a two-flop synchronizer
+       and a two-flop reset stage (see `Reset`_)
    * - ``apb_req_i``
      - in
      - ``apb_req_t``
