@@ -345,10 +345,15 @@ constraints, before placement.
 
    * - Figure
      - Value
-   * - worst setup slack at the slow corner, 2.78 ns clock
-     - +601 ps
+   * - worst setup slack at the slow corner, 2.78 ns clock, register to register
+     - +1,383 ps
    * - area
-     - 13,832 um2, of which 5,500 um2 are the two fakeram7_256x256 macros of the rings
+     - 18,646 um2, of which 5,500 um2 are the two fakeram7_256x256 macros of the rings
+
+The same report shows the recovery check of the staged reset failing by 21.4 ns. Synthesis leaves
+the reset net, which reaches every flop of the block, on a single inverter, and the net has to be
+buffered as a tree in placement. No placement of the block has been run since the reset stage was
+added.
 
 Verification
 ------------
