@@ -25,9 +25,6 @@ module irz_wr_engine_ingress #(
 
   import irz_wr_engine_pkg::*;
 
-  localparam int unsigned NumReq = NumClients + 1;
-  localparam int unsigned RecReq = NumClients;
-  localparam int unsigned ReqIdxW = $clog2(NumReq);
   localparam int unsigned PortIdxW = (Cfg.NumWrPorts > 1) ? $clog2(Cfg.NumWrPorts) : 1;
   localparam int unsigned HalfBytes = irz_pkg::BeatBytes / 2;
 
@@ -43,9 +40,16 @@ module irz_wr_engine_ingress #(
   irz_pkg::irz_region_e                   lock_region_q;
   logic                                   lock_crosses_q;
 
-  logic                  [    NumReq-1:0] req;
-  logic                  [    NumReq-1:0] grant;
-  logic                  [   ReqIdxW-1:0] grant_idx;
+  logic                  [ClientIdxW-1:0] park_q;
+  logic                  [NumClients-1:0] start_ready;
+  logic                  [NumClients-1:0] waiting;
+  // only the index of the grant is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                  [NumClients-1:0] next_grant;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                  [ClientIdxW-1:0] next_park;
+  logic                                   park_switch;
+  logic                                   park_open;
   logic                                   start_room;
   logic                                   rest_ready;
   logic                                   rest_fire;
@@ -58,35 +62,52 @@ module irz_wr_engine_ingress #(
   irz_pkg::axi_strb_t                     rest_strb;
   logic                  [    BeatIdxW:0] start_end;
 
-  // requests for a new burst
+  // start of a burst
+  // A client's first beat is taken only by the port parked on that client, and the park moves at
+  // the clock edge, so no ready depends on another client's valid. A waiting client holds its beat,
+  // so moving the park to it costs no cycle when the parked client is done.
   assign start_room = active_i && !locked_q && beat_room_i && burst_room_i;
+  assign start_rec = start_room && rec_valid_i && rec_room_i && on_port(
+      rec_i.addr[GranuleLog2+:PortIdxW]
+  );
+  assign park_open = start_room && !kill_i && !start_rec && !client_busy_i[park_q];
 
   for (genvar c = 0; c < NumClients; c++) begin : gen_req
-    assign req[c] = start_room && !kill_i && beat_valid_i[c] && !client_busy_i[c] && on_port(
+    assign start_ready[c] = park_open && (park_q == ClientIdxW'(c)) && on_port(
         beat_i[c].addr[GranuleLog2+:PortIdxW]
     );
     assign client_lock_o[c] = locked_q && (lock_client_q == ClientIdxW'(c));
+    assign waiting[c] = beat_valid_i[c] && !beat_ready_o[c] && !kill_i && !client_busy_i[c] &&
+        !client_lock_o[c] && on_port(
+        beat_i[c].addr[GranuleLog2+:PortIdxW]
+    );
   end
 
-  assign req[RecReq] = start_room && rec_valid_i && rec_room_i && on_port(
-      rec_i.addr[GranuleLog2+:PortIdxW]
-  );
+  // park on the next waiting client once the parked one is not waiting
+  assign park_switch = (|waiting) && !waiting[park_q];
 
   irz_rr_arb #(
-      .N(NumReq)
+      .N(NumClients)
   ) u_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (req),
-      .grant_o    (grant),
-      .grant_idx_o(grant_idx),
-      .advance_i  (|req)
+      .req_i      (waiting),
+      .grant_o    (next_grant),
+      .grant_idx_o(next_park),
+      .advance_i  (park_switch)
   );
 
-  assign start_client = ClientIdxW'(grant_idx);
-  assign start_beat = beat_i[start_client];
-  assign start_data = |grant[NumClients-1:0];
-  assign start_rec = grant[RecReq];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      park_q <= '0;
+    end else if (park_switch) begin
+      park_q <= next_park;
+    end
+  end
+
+  assign start_client = park_q;
+  assign start_beat = beat_i[park_q];
+  assign start_data = start_ready[park_q] && beat_valid_i[park_q];
   assign start_end = {1'b0, start_beat.addr[ByteIdxW+:BeatIdxW]} + {1'b0, start_beat.len};
 
   // rest of a locked burst
@@ -100,7 +121,7 @@ module irz_wr_engine_ingress #(
   assign abandon = active_i && locked_q && kill_i;
 
   for (genvar c = 0; c < NumClients; c++) begin : gen_ready
-    assign beat_ready_o[c] = grant[c] || (rest_ready && (lock_client_q == ClientIdxW'(c)));
+    assign beat_ready_o[c] = start_ready[c] || (rest_ready && (lock_client_q == ClientIdxW'(c)));
   end
 
   assign rec_ready_o = start_rec;
@@ -173,6 +194,14 @@ module irz_wr_engine_ingress #(
   end
 
 `ifndef SYNTHESIS
+  // a flop whose reset saw no falling edge in simulation takes its reset value at the first clock
+  // edge, so the checks of outputs in reset start after that edge
+  logic first_edge_q = 1'b0;
+
+  always @(posedge clk_i) begin
+    first_edge_q <= 1'b1;
+  end
+
   property p_one_source;
     @(posedge clk_i) disable iff (!rst_ni) $onehot0(
         {start_data, start_rec, rest_fire, abandon}
@@ -212,7 +241,7 @@ module irz_wr_engine_ingress #(
   assert property (p_lock_client_free);
 
   property p_no_ready_in_reset;
-    @(posedge clk_i) !rst_ni |-> !(|beat_ready_o) && !rec_ready_o && !stage_valid_o;
+    @(posedge clk_i) disable iff (!first_edge_q) !rst_ni |-> !(|beat_ready_o) && !rec_ready_o && !stage_valid_o;
   endproperty
   assert property (p_no_ready_in_reset);
 `endif

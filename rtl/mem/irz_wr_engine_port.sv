@@ -8,6 +8,7 @@ module irz_wr_engine_port #(
 ) (
     input  logic                                                       clk_i,
     input  logic                                                       rst_ni,
+    input  logic                                                       active_i,
     input  irz_pkg::irz_region_t             [irz_pkg::NumRegions-1:0] region_i,
     input  logic                                                       stage_valid_i,
     input  irz_wr_engine_pkg::irz_wr_stage_t                           stage_i,
@@ -86,7 +87,6 @@ module irz_wr_engine_port #(
   irz_wr_tag_t                                           tag_head;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                                  tag_valid;
-  logic                                                  b_accept_q;
   logic                                                  tag_in_ready;
   logic                 [                   TagCntW-1:0] tag_count;
   logic                                                  b_fire;
@@ -267,22 +267,14 @@ module irz_wr_engine_port #(
       .in_ready_o (tag_in_ready),
       .in_data_i  (tag_entry),
       .out_valid_o(tag_valid),
-      .out_ready_i(axi_rsp_i.b_valid && b_accept_q),
+      .out_ready_i(axi_rsp_i.b_valid && active_i),
       .out_data_o (tag_head),
       .count_o    (tag_count)
   );
 
   // b is always accepted out of reset, so a slave never waits on it
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      b_accept_q <= 1'b0;
-    end else begin
-      b_accept_q <= 1'b1;
-    end
-  end
-
-  assign axi_req_o.b_ready = b_accept_q;
-  assign b_fire = axi_rsp_i.b_valid && tag_valid && b_accept_q;
+  assign axi_req_o.b_ready = active_i;
+  assign b_fire = axi_rsp_i.b_valid && tag_valid && active_i;
   assign b_error = axi_rsp_i.b.resp[1];
   assign b_data = b_fire && !tag_head.rec;
 
@@ -312,6 +304,14 @@ module irz_wr_engine_port #(
   assign data_idle_o = (data_cnt_q == '0);
 
 `ifndef SYNTHESIS
+  // a flop whose reset saw no falling edge in simulation takes its reset value at the first clock
+  // edge, so the checks of outputs in reset start after that edge
+  logic first_edge_q = 1'b0;
+
+  always @(posedge clk_i) begin
+    first_edge_q <= 1'b1;
+  end
+
   // shadow check of every strobed byte, independent of the encoder path
   logic                 shadow_outside_q;
   logic                 shadow_beat_outside;
@@ -458,7 +458,7 @@ module irz_wr_engine_port #(
   assert property (p_no_underflow);
 
   property p_idle_in_reset;
-    @(posedge clk_i) !rst_ni |-> !axi_req_o.aw_valid && !axi_req_o.w_valid && !axi_req_o.b_ready;
+    @(posedge clk_i) disable iff (!first_edge_q) !rst_ni |-> !axi_req_o.aw_valid && !axi_req_o.w_valid && !axi_req_o.b_ready;
   endproperty
   assert property (p_idle_in_reset);
 `endif

@@ -92,13 +92,14 @@ module irz_rd_engine_formal #(
   logic                 [  NumPorts-1:0] r_last;
   tag_t                                  r_tag          [  NumPorts];
 
-  irz_rd_engine #(
+  irz_rd_engine_core #(
       .Cfg           (Cfg),
       .NumClients    (NumClients),
       .ClientOutDepth(OutDepth)
   ) u_dut (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .active_i   (rst_ni),
       .kill_i     (kill_i),
       .idle_o     (idle),
       .err_valid_o(err_valid),
@@ -265,7 +266,6 @@ module irz_rd_engine_formal #(
 
 `ifdef FORMAL
   logic first_cycle_q = 1'b1;
-  logic active_q;
   logic kill_q;
   logic idle_q;
 
@@ -275,11 +275,9 @@ module irz_rd_engine_formal #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q <= 1'b0;
       kill_q   <= 1'b0;
       idle_q   <= 1'b1;
     end else begin
-      active_q <= 1'b1;
       kill_q   <= kill_i;
       idle_q   <= idle;
     end
@@ -373,9 +371,7 @@ module irz_rd_engine_formal #(
                    ar_held_q[p].addr[MarkLsb+NumMarks-1:0]) &&
                   (axi_req[p].ar.len == ar_held_q[p].len));
         end
-        if (active_q) begin
-          assert (axi_req[p].r_ready);
-        end
+        assert (axi_req[p].r_ready);
         if (idle) begin
           assert (owed_q[p] == '0);
         end

@@ -41,7 +41,6 @@ module irz_wr_engine_formal #(
 
   localparam irz_pkg::irz_cfg_t Cfg = formal_cfg();
 
-  irz_pkg::irz_cmd_t                      cmd;
   irz_pkg::irz_wr_beat_t                  beat          [NumClients];
   logic                  [NumClients-1:0] beat_ready;
   irz_pkg::irz_rec_req_t                  rec;
@@ -77,8 +76,6 @@ module irz_wr_engine_formal #(
   logic                                   w_at_limit;
 
   always_comb begin
-    cmd = '0;
-    cmd.region = region_i;
     rec = '0;
     for (int c = 0; c < NumClients; c++) begin
       beat[c] = '0;
@@ -95,7 +92,7 @@ module irz_wr_engine_formal #(
     axi_rsp[0].b.resp = b_resp_i;
   end
 
-  irz_wr_engine #(
+  irz_wr_engine_core #(
       .Cfg         (Cfg),
       .NumClients  (NumClients),
       .BeatBufDepth(BeatBufDepth),
@@ -104,8 +101,8 @@ module irz_wr_engine_formal #(
   ) u_dut (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .cmd_start_i (1'b0),
-      .cmd_i       (cmd),
+      .active_i    (rst_ni),
+      .region_i    (region_i),
       .kill_i      (kill_i),
       .idle_o      (idle),
       .err_valid_o (err_valid),

@@ -6,7 +6,7 @@ depth 14
 abc bmc3
 
 [script]
-read_slang -D FORMAL irz_pkg.sv irz_fifo.sv irz_fifo_ram.sv irz_ram_1r1w_formal.sv irz_rr_arb.sv irz_wr_engine_pkg.sv irz_wr_engine_ingress.sv irz_wr_engine_port.sv irz_wr_engine.sv irz_wr_engine_formal.sv --top irz_wr_engine_formal -G CheckStrobes=0
+read_slang -D FORMAL irz_pkg.sv irz_fifo.sv irz_fifo_ram.sv irz_ram_1r1w_formal.sv irz_rr_arb.sv irz_wr_engine_pkg.sv irz_wr_engine_ingress.sv irz_wr_engine_port.sv irz_wr_engine_core.sv irz_wr_engine_formal.sv --top irz_wr_engine_formal -G CheckStrobes=0
 prep -top irz_wr_engine_formal
 
 [files]
@@ -18,5 +18,5 @@ rtl/common/irz_rr_arb.sv
 rtl/mem/irz_wr_engine_pkg.sv
 rtl/mem/irz_wr_engine_ingress.sv
 rtl/mem/irz_wr_engine_port.sv
-rtl/mem/irz_wr_engine.sv
+rtl/mem/irz_wr_engine_core.sv
 dv/formal/wr_engine/irz_wr_engine_formal.sv

@@ -38,6 +38,7 @@ module rd_engine_env #(
 
   // dut ports
   logic                             rst_n;
+  logic                             kill_cmd;
   logic                             kill;
   logic                             idle;
   logic                             err_valid;
@@ -103,7 +104,7 @@ module rd_engine_env #(
   ) u_dut (
       .clk_i      (clk),
       .rst_ni     (rst_n),
-      .kill_i     (kill),
+      .kill_i     (kill_cmd),
       .idle_o     (idle),
       .err_valid_o(err_valid),
       .err_o      (err),
@@ -116,6 +117,12 @@ module rd_engine_env #(
       .axi_req_o  (axi_req),
       .axi_rsp_i  (axi_rsp)
   );
+
+  // the engine and its clients see kill through their boundary registers, one cycle after the
+  // command processor raises it
+  always @(posedge clk) begin
+    kill <= kill_cmd;
+  end
 
   for (genvar p = 0; p < NumPorts; p++) begin : gen_mem
     rd_engine_mem #(
@@ -385,9 +392,10 @@ module rd_engine_env #(
     end
   end
 
-  // interface checks
+  // interface checks; the engine's flops behind its reset stage may see no falling reset edge at
+  // the start of simulation and take their reset values only at the first clock edge
   always @(posedge clk) begin
-    if (run) begin
+    if (run && tb_cycle != 0) begin
       if (!rst_n) begin
         if (req_ready != '0 || rsp_valid != '0 || err_valid) begin
           $fatal(1, "client outputs active in reset");
@@ -425,8 +433,8 @@ module rd_engine_env #(
 
   task automatic do_kill();
     longint unsigned last_r;
-    kill_start = tb_cycle + 1;
-    kill <= 1'b1;
+    kill_start = tb_cycle + 2;
+    kill_cmd <= 1'b1;
     @(posedge clk);
     while (!idle) begin
       @(posedge clk);
@@ -438,7 +446,7 @@ module rd_engine_env #(
     last_r = last_r_cycle();
     $display("kill at %0d: idle at %0d, last R beat at %0d", kill_start, tb_cycle, last_r);
     wait_cycles($urandom_range(3));
-    kill <= 1'b0;
+    kill_cmd <= 1'b0;
     @(posedge clk);
   endtask
 
@@ -683,6 +691,7 @@ module rd_engine_env #(
     rst_n = 1'b1;
     #1;
     rst_n = 1'b0;
+    kill_cmd = 1'b0;
     kill = 1'b0;
     req_valid = '0;
     rsp_ready = '0;

@@ -62,6 +62,7 @@ module wr_engine_env #(
   // dut signals
   logic                             cmd_start;
   irz_cmd_t                         cmd;
+  logic                             kill_cmd;
   logic                             kill;
   logic                             idle;
   logic                             err_valid;
@@ -88,7 +89,7 @@ module wr_engine_env #(
       .rst_ni      (rst_n),
       .cmd_start_i (cmd_start),
       .cmd_i       (cmd),
-      .kill_i      (kill),
+      .kill_i      (kill_cmd),
       .idle_o      (idle),
       .err_valid_o (err_valid),
       .err_o       (err),
@@ -104,6 +105,12 @@ module wr_engine_env #(
       .axi_req_o   (axi_req),
       .axi_rsp_i   (axi_rsp)
   );
+
+  // the engine and its clients see kill through their boundary registers, one cycle after the
+  // command processor raises it
+  always @(posedge clk) begin
+    kill <= kill_cmd;
+  end
 
   // scoreboard state
   byte unsigned            mem               [longint unsigned];
@@ -352,9 +359,11 @@ module wr_engine_env #(
     end
   end
 
-  // reset and idle checks
+  // reset and idle checks; the engine's flops behind its reset stage may see no falling reset edge
+  // at the start of simulation and take their reset values only at the first clock edge
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (cycle == 0) begin
+    end else if (!rst_n) begin
       if (beat_ready != '0 || rec_ready || err_valid || rec_done) begin
         $fatal(1, "tb: ready or valid high in reset");
       end
@@ -407,8 +416,9 @@ module wr_engine_env #(
           full_stalls[p]++;
         end
       end
-      if (rec_valid && rec_ready) begin
-        p = port_of(rec.addr);
+      // a record is counted where it leaves the record boundary register for its port
+      if (u_dut.rec_valid && u_dut.rec_ready) begin
+        p = port_of(u_dut.rec.addr);
         held_beats[p]++;
         held_bursts[p]++;
       end
@@ -881,10 +891,15 @@ module wr_engine_env #(
     repeat (n) @(posedge clk);
   endtask
 
+  // the units, the command processor among them, leave reset after their own reset stages
+  task automatic wait_reset_stage();
+    wait_cycles(UnitResetStages + 1);
+  endtask
+
   task automatic apply_reset();
     wr_burst b;
     rst_n <= 1'b0;
-    kill  <= 1'b0;
+    kill_cmd <= 1'b0;
     wait_cycles(2 + urand(4));
     // bursts not yet written never will be, and records with them
     foreach (pend[a]) begin
@@ -905,6 +920,7 @@ module wr_engine_env #(
       client_q[c].delete();
     end
     rst_n <= 1'b1;
+    wait_reset_stage();
   endtask
 
   task automatic drain_kill();
@@ -918,7 +934,7 @@ module wr_engine_env #(
         stat_kill_partial++;
       end
     end
-    kill <= 1'b1;
+    kill_cmd <= 1'b1;
     @(posedge clk);
     waited = 0;
     while (!idle) begin
@@ -928,7 +944,7 @@ module wr_engine_env #(
         $fatal(1, "tb: no idle %0d cycles after kill", waited);
       end
     end
-    kill <= 1'b0;
+    kill_cmd <= 1'b0;
     @(posedge clk);
   endtask
 
@@ -1054,6 +1070,7 @@ module wr_engine_env #(
   initial begin
     // start high so the first reset is an edge that the asynchronous flops see
     rst_n = 1'b1;
+    kill_cmd = 1'b0;
     kill = 1'b0;
     cmd_start = 1'b0;
     cmd = '0;
@@ -1129,6 +1146,7 @@ module wr_engine_env #(
 
       wait_cycles(3 + urand(3));
       rst_n <= 1'b1;
+      wait_reset_stage();
       rec_enable = 1'b1;
       for (int i = 0; i < num_cmds; i++) begin
         run_command(i);
