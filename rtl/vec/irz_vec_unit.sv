@@ -7,9 +7,7 @@ module irz_vec_unit #(
     input  logic                         clk_i,
     input  logic                         rst_ni,
     input  logic                         cmd_start_i,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  irz_pkg::irz_cmd_t            cmd_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                         kill_i,
     output logic                         idle_o,
     output logic                         flag_invalid_o,
@@ -41,6 +39,33 @@ module irz_vec_unit #(
   localparam int unsigned LaneCount = BeatBytes / 4;
   localparam int unsigned ChanX = 0;
   localparam int unsigned ChanY = 1;
+
+  logic     rst_n;
+  logic     cmd_start;
+  // only the opcode, type, length, addresses and alpha are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  irz_cmd_t cmd;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic     kill;
+
+  // reset stage
+  irz_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  // command boundary
+  irz_cmd_reg u_cmd_reg (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .cmd_start_i(cmd_start_i),
+      .cmd_i      (cmd_i),
+      .kill_i     (kill_i),
+      .cmd_start_o(cmd_start),
+      .cmd_o      (cmd),
+      .kill_o     (kill)
+  );
 
   typedef enum logic [1:0] {
     ModeIdle = 2'd0,
@@ -77,32 +102,32 @@ module irz_vec_unit #(
   logic       [       LaneCount-1:0] tail_lanes;
   logic                              fp64_start;
 
-  assign start = cmd_start_i && !kill_i;
-  assign start_dtype = irz_dtype_e'(cmd_i.desc.dtype);
-  assign dot_start = start && (cmd_i.desc.opcode == OpDot);
-  assign axpy_start = start && (cmd_i.desc.opcode == OpAxpy);
+  assign start = cmd_start && !kill;
+  assign start_dtype = irz_dtype_e'(cmd.desc.dtype);
+  assign dot_start = start && (cmd.desc.opcode == OpDot);
+  assign axpy_start = start && (cmd.desc.opcode == OpAxpy);
   assign fp64_start = (start_dtype == TypeFp64);
 
   // stream lengths in beats
   always_comb begin
     in_shift = elem_shift_in(start_dtype);
     out_shift = elem_shift_out(start_dtype);
-    x_bytes = ByteCountW'(cmd_i.desc.m) << in_shift;
-    y_bytes = ByteCountW'(cmd_i.desc.m) << out_shift;
+    x_bytes = ByteCountW'(cmd.desc.m) << in_shift;
+    y_bytes = ByteCountW'(cmd.desc.m) << out_shift;
     x_beats = BeatCountW'((x_bytes + ByteCountW'(BeatBytes - 1)) >> BeatShift);
     y_beats = BeatCountW'((y_bytes + ByteCountW'(BeatBytes - 1)) >> BeatShift);
     tail_bytes = y_bytes[BeatShift-1:0];
     tail_lanes = '1;
-    if (fp64_start && (cmd_i.desc.m[2:0] != '0)) begin
-      tail_lanes = LaneCount'((LaneCount'(1) << cmd_i.desc.m[2:0]) - 1'b1);
-    end else if (!fp64_start && (cmd_i.desc.m[3:0] != '0)) begin
-      tail_lanes = (LaneCount'(1) << cmd_i.desc.m[3:0]) - 1'b1;
+    if (fp64_start && (cmd.desc.m[2:0] != '0)) begin
+      tail_lanes = LaneCount'((LaneCount'(1) << cmd.desc.m[2:0]) - 1'b1);
+    end else if (!fp64_start && (cmd.desc.m[3:0] != '0)) begin
+      tail_lanes = (LaneCount'(1) << cmd.desc.m[3:0]) - 1'b1;
     end
   end
 
   // command setup
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       dtype_q <= TypeFp64;
       sub_last_q <= '0;
     end else if (start) begin
@@ -118,8 +143,8 @@ module irz_vec_unit #(
   logic [63:0] alpha_word;
   axi_addr_t out_base;
 
-  assign alpha_word = desc_alpha(cmd_i.desc);
-  assign out_base   = desc_out(cmd_i.desc);
+  assign alpha_word = desc_alpha(cmd.desc);
+  assign out_base   = desc_out(cmd.desc);
 
   always_ff @(posedge clk_i) begin
     if (start) begin
@@ -138,10 +163,10 @@ module irz_vec_unit #(
       .BeatCountW(BeatCountW)
   ) u_fetch_x (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (kill_i),
+      .rst_ni     (rst_n),
+      .clear_i    (kill),
       .load_i     (dot_start || axpy_start),
-      .base_i     (desc_x(cmd_i.desc)),
+      .base_i     (desc_x(cmd.desc)),
       .beats_i    (x_beats),
       .busy_o     (x_busy),
       .req_valid_o(rd_req_valid_o[ChanX]),
@@ -153,10 +178,10 @@ module irz_vec_unit #(
       .BeatCountW(BeatCountW)
   ) u_fetch_y (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (kill_i),
+      .rst_ni     (rst_n),
+      .clear_i    (kill),
       .load_i     (dot_start || axpy_start),
-      .base_i     (axpy_start ? out_base : desc_dot_y(cmd_i.desc)),
+      .base_i     (axpy_start ? out_base : desc_dot_y(cmd.desc)),
       .beats_i    (axpy_start ? y_beats : x_beats),
       .busy_o     (y_busy),
       .req_valid_o(rd_req_valid_o[ChanY]),
@@ -175,17 +200,17 @@ module irz_vec_unit #(
   assign both_valid = rd_rsp_valid_i[ChanX] && rd_rsp_valid_i[ChanY] &&
       !rd_rsp_i[ChanX].err && !rd_rsp_i[ChanY].err;
   assign credit = (occupancy_q < OccW'(OutDepth));
-  assign axpy_fire = !kill_i && (mode_q == ModeAxpy) && (y_left_q != '0) && both_valid && credit;
+  assign axpy_fire = !kill && (mode_q == ModeAxpy) && (y_left_q != '0) && both_valid && credit;
   assign x_pop = (sub_q == sub_last_q) || (y_left_q == BeatCountW'(1));
 
-  assign rd_rsp_ready_o[ChanX] = kill_i || (axpy_fire && x_pop) || dot_take;
-  assign rd_rsp_ready_o[ChanY] = kill_i || axpy_fire || dot_take;
+  assign rd_rsp_ready_o[ChanX] = kill || (axpy_fire && x_pop) || dot_take;
+  assign rd_rsp_ready_o[ChanY] = kill || axpy_fire || dot_take;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       y_left_q <= '0;
       sub_q <= '0;
-    end else if (kill_i) begin
+    end else if (kill) begin
       y_left_q <= '0;
       sub_q <= '0;
     end else if (axpy_start) begin
@@ -207,12 +232,12 @@ module irz_vec_unit #(
 
   irz_vec_dot u_dot (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (kill_i),
+      .rst_ni      (rst_n),
+      .clear_i     (kill),
       .load_i      (dot_start),
       .dtype_i     (dtype_q),
-      .count_i     (cmd_i.desc.m),
-      .beat_valid_i(!kill_i && (mode_q == ModeDot) && both_valid),
+      .count_i     (cmd.desc.m),
+      .beat_valid_i(!kill && (mode_q == ModeDot) && both_valid),
       .beat_ready_o(dot_take),
       .x_i         (rd_rsp_i[ChanX].data),
       .y_i         (rd_rsp_i[ChanY].data),
@@ -237,7 +262,7 @@ module irz_vec_unit #(
 
   irz_vec_lanes u_lanes (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_n),
       .dtype_i     (dtype_q),
       .dot_mode_i  (mode_q == ModeDot),
       .dot_clear_i (dot_start),
@@ -268,15 +293,15 @@ module irz_vec_unit #(
   logic      [OccW-1:0] out_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign out_push = lanes_out_valid && !kill_i;
+  assign out_push = lanes_out_valid && !kill;
 
   irz_fifo_ram #(
       .T    (axi_data_t),
       .Depth(OutDepth)
   ) u_out (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (kill_i),
+      .rst_ni     (rst_n),
+      .flush_i    (kill),
       .in_valid_i (out_push),
       .in_ready_o (out_in_ready),
       .in_data_i  (lanes_out_data),
@@ -286,10 +311,10 @@ module irz_vec_unit #(
       .count_o    (out_count)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       occupancy_q <= '0;
-    end else if (kill_i) begin
+    end else if (kill) begin
       occupancy_q <= '0;
     end else begin
       occupancy_q <= occupancy_q + OccW'(axpy_fire) - OccW'(out_pop);
@@ -337,16 +362,16 @@ module irz_vec_unit #(
     dot_beat.last = 1'b1;
   end
 
-  assign wr_valid_o = !kill_i && ((mode_q == ModeAxpy) ? out_valid : dot_write_q);
+  assign wr_valid_o = !kill && ((mode_q == ModeAxpy) ? out_valid : dot_write_q);
   assign wr_o = (mode_q == ModeAxpy) ? axpy_beat : dot_beat;
   assign wr_fire = wr_valid_o && wr_ready_i;
   assign out_pop = wr_fire && (mode_q == ModeAxpy);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       wr_left_q <= '0;
       wr_burst_left_q <= '0;
-    end else if (kill_i) begin
+    end else if (kill) begin
       wr_left_q <= '0;
       wr_burst_left_q <= '0;
     end else if (axpy_start) begin
@@ -371,12 +396,12 @@ module irz_vec_unit #(
 
   assign dot_finish = (mode_q == ModeDot) && !dot_write_q && dot_issued && !dot_busy && !lanes_busy;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       mode_q <= ModeIdle;
       dot_write_q <= 1'b0;
       result_o <= '0;
-    end else if (kill_i) begin
+    end else if (kill) begin
       mode_q <= ModeIdle;
       dot_write_q <= 1'b0;
     end else if (start) begin
@@ -399,8 +424,8 @@ module irz_vec_unit #(
   end
 
   // sticky flags
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       flag_invalid_o  <= 1'b0;
       flag_overflow_o <= 1'b0;
     end else if (start) begin
@@ -421,51 +446,51 @@ module irz_vec_unit #(
 
 `ifndef SYNTHESIS
   property p_out_room;
-    @(posedge clk_i) disable iff (!rst_ni) out_push |-> out_in_ready;
+    @(posedge clk_i) disable iff (!rst_n) out_push |-> out_in_ready;
   endproperty
   assert property (p_out_room);
 
   property p_wr_hold;
-    @(posedge clk_i) disable iff (!rst_ni)
-    wr_valid_o && !wr_ready_i |=> kill_i || (wr_valid_o && $stable(
+    @(posedge clk_i) disable iff (!rst_n)
+    wr_valid_o && !wr_ready_i |=> kill || (wr_valid_o && $stable(
         wr_o
     ));
   endproperty
   assert property (p_wr_hold);
 
   property p_occupancy_bound;
-    @(posedge clk_i) disable iff (!rst_ni) occupancy_q <= OccW'(OutDepth);
+    @(posedge clk_i) disable iff (!rst_n) occupancy_q <= OccW'(OutDepth);
   endproperty
   assert property (p_occupancy_bound);
 
   property p_occupancy_covers_queue;
-    @(posedge clk_i) disable iff (!rst_ni || kill_i) out_count <= occupancy_q;
+    @(posedge clk_i) disable iff (!rst_n || kill) out_count <= occupancy_q;
   endproperty
   assert property (p_occupancy_covers_queue);
 
   property p_start_when_idle;
-    @(posedge clk_i) disable iff (!rst_ni) start && (dot_start || axpy_start) |-> idle_o;
+    @(posedge clk_i) disable iff (!rst_n) start && (dot_start || axpy_start) |-> idle_o;
   endproperty
   assert property (p_start_when_idle);
 
   property p_busy_after_start;
-    @(posedge clk_i) disable iff (!rst_ni) dot_start || axpy_start |=> !idle_o;
+    @(posedge clk_i) disable iff (!rst_n) dot_start || axpy_start |=> !idle_o;
   endproperty
   assert property (p_busy_after_start);
 
   property p_last_beat_closes_burst;
-    @(posedge clk_i) disable iff (!rst_ni || kill_i)
+    @(posedge clk_i) disable iff (!rst_n || kill)
     out_pop && (wr_left_q == BeatCountW'(1)) |-> axpy_beat.last;
   endproperty
   assert property (p_last_beat_closes_burst);
 
   property p_results_in_axpy;
-    @(posedge clk_i) disable iff (!rst_ni || kill_i) lanes_out_valid |-> mode_q == ModeAxpy;
+    @(posedge clk_i) disable iff (!rst_n || kill) lanes_out_valid |-> mode_q == ModeAxpy;
   endproperty
   assert property (p_results_in_axpy);
 
   property p_no_stray_response;
-    @(posedge clk_i) disable iff (!rst_ni || kill_i) (|rd_rsp_valid_i) |-> mode_q != ModeIdle;
+    @(posedge clk_i) disable iff (!rst_n || kill) (|rd_rsp_valid_i) |-> mode_q != ModeIdle;
   endproperty
   assert property (p_no_stray_response);
 `endif

@@ -34,10 +34,11 @@ module vec_tb;
     bit              err;
   } burst_t;
 
-  logic                clk = 1'b0;
-  logic                rst_n = 1'b0;
+  logic                clk = 1'b1;
+  logic                rst_n = 1'b1;
   logic                cmd_start = 1'b0;
   irz_cmd_t            cmd = '0;
+  logic                kill_cmd = 1'b0;
   logic                kill = 1'b0;
   logic                idle;
   logic                flag_invalid;
@@ -56,6 +57,18 @@ module vec_tb;
 
   always #1 clk = !clk;
 
+  // reset falls between clock edges, so the asynchronous flops of every stage see its edge
+  initial begin
+    #1;
+    rst_n = 1'b0;
+  end
+
+  // the unit and the engines see kill through their boundary registers, one cycle after the
+  // command processor raises it
+  always @(posedge clk) begin
+    kill <= kill_cmd;
+  end
+
   // like the read engine, no request is taken while kill is high
   assign rd_req_take = kill ? 2'b00 : rd_req_ready;
 
@@ -66,7 +79,7 @@ module vec_tb;
       .rst_ni         (rst_n),
       .cmd_start_i    (cmd_start),
       .cmd_i          (cmd),
-      .kill_i         (kill),
+      .kill_i         (kill_cmd),
       .idle_o         (idle),
       .flag_invalid_o (flag_invalid),
       .flag_overflow_o(flag_overflow),
@@ -406,6 +419,8 @@ module vec_tb;
     cmd_start <= 1'b1;
     @(posedge clk);
     cmd_start <= 1'b0;
+    // the start reaches the unit through its boundary register
+    @(posedge clk);
     @(posedge clk);
     if (idle) fail("idle in the cycle after start");
     @(posedge clk);
@@ -449,7 +464,7 @@ module vec_tb;
   task automatic kill_unit(input int index);
     longint unsigned since;
     $display("case %0d: kill at cycle %0d after %0d write beats", index, cycle, wr_beats);
-    kill <= 1'b1;
+    kill_cmd <= 1'b1;
     since = cycle;
     @(posedge clk);
     while (!idle) begin
@@ -460,7 +475,7 @@ module vec_tb;
       end
     end
     $display("case %0d: idle %0d cycles after kill", index, cycle - since);
-    kill <= 1'b0;
+    kill_cmd <= 1'b0;
     @(posedge clk);
   endtask
 
@@ -474,6 +489,8 @@ module vec_tb;
         fail("valid or ready high in reset");
     end
     rst_n <= 1'b1;
+    // the command processor leaves reset with the unit, after the same reset stage
+    repeat (UnitResetStages + 1) @(posedge clk);
   endtask
 
   task automatic report_rate(input longint unsigned cycles);
@@ -540,7 +557,7 @@ module vec_tb;
     #0;
     if (rd_req_valid != '0 || rd_rsp_ready != '0 || wr_valid) fail("valid or ready high in reset");
     rst_n <= 1'b1;
-    @(posedge clk);
+    repeat (UnitResetStages + 1) @(posedge clk);
 
     for (int r = 0; r < rounds; r++) begin
       for (int i = 0; i < cases.size(); i++) begin
