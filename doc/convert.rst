@@ -37,7 +37,7 @@ Ports
    * - ``idle_o``
      - out
      - logic
-     - low from the cycle after a start until the command has finished or been killed
+     - low from the second cycle after a start until the command has finished or been killed
    * - ``err_valid_o``, ``err_o``
      - out
      - logic, irz_err_t
@@ -62,6 +62,16 @@ Ports
      - out
      - logic
      - ``count_o`` is above cap, held until the next start
+
+``rst_ni`` passes through the converter's reset stage (``irz_rst_stage``,
+``irz_pkg::UnitResetStages`` flops), and every flop of both directions is reset by its output, so the
+converter leaves reset two cycles after ``rst_ni`` rises, on the same edge as every other unit. The
+start, the command and kill enter through ``irz_cmd_reg`` in irz_convert, and both directions take
+them only from there, so each acts one cycle after the command processor raises it and the command
+stays in that register until the next start. Values that control every cycle and are derived from the
+command, such as the row pointer count m + 1, the last block row and the rows of the edge block row,
+are registered when the command starts. The cap of BCSR4 to CSR is met by a sticky flag set by the
+first element past cap, not by a compare of the count. No input reaches an output in the same cycle.
 
 CSR to BCSR4
 ------------
@@ -181,8 +191,8 @@ precedence over index errors found in the same cycle, and the lowest lane is rep
 errors. An error, or a read response with ``err`` set, halts the unit in the next cycle. No new
 read is granted, the walkers, extractors, merge and writer stop, and beats already in the write
 output queues are still offered. The read engine reports READ_ERROR itself. The unit then waits for
-``kill_i``, which clears every valid flag, buffer pointer and credit counter in one cycle, so
-``idle_o`` rises in the cycle after the kill is seen. Read data that arrives during the kill is
+``kill_i``, which takes effect one cycle after it rises and clears every valid flag, buffer pointer
+and credit counter in one cycle, so ``idle_o`` rises in the cycle after the kill takes effect. Read data that arrives during the kill is
 accepted and dropped. A reset clears the same state, and no RAM is swept.
 
 Sizes
@@ -431,8 +441,9 @@ Errors and kill
      - no further request is issued and no further element is emitted. The read engine reports
        READ_ERROR.
 
-After an error the unit stops, stays busy and waits for kill. In the first cycle of kill every queue,
-buffer, credit count and open beat is cleared, valid outputs drop and idle_o rises in the next cycle.
+After an error the unit stops, stays busy and waits for kill. In the first cycle in which the
+registered kill is high every queue, buffer, credit count and open beat is cleared, valid outputs drop
+and idle_o rises in the next cycle.
 Read data still owed is dropped by the read engine.
 
 Sizes

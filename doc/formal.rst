@@ -173,6 +173,13 @@ and queues 2 AWs instead of 8 and 2 W beats instead of 3. These sizes are parame
 smallest staging buffer that works, because a burst is committed only after all its beats are
 staged.
 
+The harnesses instantiate ``irz_rd_engine_core`` and ``irz_wr_engine_core``, the modules below each
+engine's boundary, so the reset stage would not take two cycles of each bound. The harness's reset
+drives the core's reset and its enable input, as the staged reset does in the product, and the
+harness's kill stands for the registered kill. The boundary itself (the reset stage, the kill and
+command registers and the record register) is left to the unit testbenches and to the ``skid``
+proof.
+
 Two cover runs show which full and wrapped states the proofs reach. ``rd_engine_reach`` and
 ``wr_engine_reach`` read the same harnesses with ``REACH`` defined and must reach every cover within
 the depth of the matching proof. Cycles are counted from the first cycle of reset (cycle 0), so a
@@ -188,46 +195,45 @@ proof of N cycles checks cycles 0 to N - 1. Run times are processor times.
      - Run time
    * - ``rd_engine_reach``
      - both IDs of a port busy, both reorder slots of a port busy
-     - 5
-     - 15 s
+     - 4
+     - 7 s
    * - ``rd_engine_reach``
      - the output queue of a client full
-     - 11
+     - 10
      -
    * - ``rd_engine_reach``
      - a third burst issued on a port, which reuses an ID and a reorder slot
-     - 12
+     - 11
      -
    * - ``rd_engine_reach``
      - a third beat written to the output queue of a client, past the wrap of its write pointer
-     - 12
+     - 11
      -
    * - ``wr_engine_reach``
      - the AW queue full
-     - 6
-     - 17 s
+     - 5
+     - 8 s
    * - ``wr_engine_reach``
      - all 4 bursts of the port outstanding, the staging buffer full, a fifth beat written to its
        slot 0, and the W queue full
-     - 8
+     - 7
      -
    * - ``wr_engine_reach``
      - a third AW sent, past the wrap of the AW queue, and a third beat written to the W queue,
        past its wrap
-     - 9
+     - 8
      -
    * - ``wr_engine_reach``
      - the B tag queue full (4 entries)
-     - 10
+     - 9
      -
    * - ``wr_engine_reach``
      - a fifth W beat sent, read past the wrap of the staging buffer
-     - 13
+     - 12
      -
 
 ``rd_engine`` and ``wr_engine`` reach every state of their tables. ``wr_engine_region`` reaches
-every state up to cycle 9, so it leaves out the full B tag queue and the W beat read past the wrap
-of the staging buffer.
+every state up to cycle 9, so it leaves out only the W beat read past the wrap of the staging buffer.
 
 ``abc pdr`` closed neither harness at the reduced sizes (the write engine then still with a 3-beat
 W queue). In 10 minutes it proved 7 of the 16 write engine properties (without the region check),
@@ -243,7 +249,9 @@ port, so the order queue of a client (4 entries, the smallest ``irz_fifo_ram``) 
 bursts and never fills.
 
 The proofs fail within their depth on these faults. Each is a deliberate test bug, applied to a copy
-of the RTL outside the tree, and each was run at the sizes above.
+of the RTL outside the tree, and each was run at the sizes above. The failing cycles were found with
+the harnesses at the engines' top modules, where the readies rose one cycle later than at the cores,
+and were not measured again.
 
 .. list-table::
    :header-rows: 1
@@ -539,13 +547,13 @@ Every harness starts in reset and may assert reset again in any later cycle.
      - ``abc pdr``
      - unbounded, under 1 s
    * - ``rd_engine``
-     - ``irz_rd_engine`` with 2 ports, 2 IDs per port and 2 clients, each with a quota of 1 ID per
+     - ``irz_rd_engine_core`` with 2 ports, 2 IDs per port and 2 clients, each with a quota of 1 ID per
        port and a 2-beat output queue, bursts of 1 to 4 beats, kill, SLVERR
      - see below
      - ``abc bmc3``
      - bounded, 13 cycles from reset, 43 s
    * - ``wr_engine``
-     - ``irz_wr_engine`` with 1 port, 2 clients, 4 bursts outstanding, 4 staged beats, 2 queued AWs
+     - ``irz_wr_engine_core`` with 1 port, 2 clients, 4 bursts outstanding, 4 staged beats, 2 queued AWs
        and 2 queued W beats, no records, kill
      - AW form and region, W beat count, W after AW, kill and idle, reset (see below)
      - ``abc bmc3``
@@ -572,7 +580,7 @@ burst.
 * No beat of b is returned before the last beat of a, so bursts of one client return in request
   order and none is lost or repeated.
 * No ARID is reused while the memory still owes beats on it, every AR is well formed and held while
-  stalled, and RREADY is high in every cycle after the first cycle out of reset.
+  stalled, and RREADY is high in every cycle out of reset.
 * While ``idle_o`` is high, the memory owes nothing and no watched burst is outstanding.
 * While reset is asserted, every ready and valid output is low.
 * Once a is returned and every beat of b has arrived, b is returned within 10 cycles while the
@@ -580,7 +588,7 @@ burst.
 
 The proof assumes what the engine's users guarantee: requests stay inside a 256-byte granule and are
 held until taken, and ``kill_i`` falls only after ``idle_o`` was high. The concurrent assertions at
-the end of ``irz_rd_engine`` check the same properties on every burst of every client against a
+the end of ``irz_rd_engine_core`` check the same properties on every burst of every client against a
 model of the bursts in flight, with a return bound of ``NumClients + 8`` cycles.
 
 In the write engine proofs the harness is both clients, the command's region table and the AXI

@@ -9,10 +9,11 @@ its beats are in. An AXI ID is held only until the last beat of its burst arrive
 waits in a reorder slot, which is allocated together with the ID but held until the client has read
 the burst. The engine holds no per-command state other than kill.
 
-The engine is built from three modules:
+The engine is built from four modules:
 
-* ``irz_rd_engine`` instantiates one client stage per client and one port stage per AXI port, and
-  merges error events and the idle flag.
+* ``irz_rd_engine`` holds the reset stage and the kill register of the unit boundary.
+* ``irz_rd_engine_core`` instantiates one client stage per client and one port stage per AXI port,
+  and merges error events and the idle flag.
 * ``irz_rd_engine_client`` holds the request queue, the order FIFO and the return path of one client.
 * ``irz_rd_engine_port`` holds the issue arbiter, the ID table, the slot table, the quota counters, the
   address RAM and the reorder buffer of one port.
@@ -51,6 +52,14 @@ Ports
 A request address must be 64-byte aligned, and the burst must end inside its 256-byte granule. The
 port of a request is address bits [9:8].
 
+``rst_ni`` is the synchronized reset from the top. It passes through the unit's own reset stage
+(``irz_rst_stage``, ``irz_pkg::UnitResetStages`` flops), and every flop of the engine is reset by the
+stage's output, so the engine leaves reset two cycles after ``rst_ni`` rises, on the same edge as
+every other unit. ``kill_i`` is registered at the boundary, so the engine acts on a kill one cycle
+after the command processor raises it, in the same cycle as every other unit, and it acts on the
+fall of kill one cycle late too. No ready or valid of the engine depends on ``kill_i`` or on any
+other input of the same cycle except the channel it belongs to.
+
 AXI use
 -------
 
@@ -74,9 +83,10 @@ Every AR carries the fields below. Bits of ARID above the ID range of ``Cfg.RdId
    * - ARLOCK, ARPROT, ARQOS, ARREGION
      - 0
 
-RREADY is high in every cycle after the first cycle out of reset, because every R beat already has a
-place in the reorder buffer. ARVALID and RREADY are low while ``rst_ni`` is low, and so are every
-``req_ready_o``, ``rsp_valid_o`` and ``err_valid_o``.
+RREADY is high from the first cycle after the reset stage releases, because every R beat already has
+a place in the reorder buffer. It is driven by the stage's output. ARVALID and RREADY are low while
+``rst_ni`` is low and until the stage releases, and so are every ``req_ready_o``, ``rsp_valid_o`` and
+``err_valid_o``. A client request can be taken in the first cycle after reset.
 
 Issue
 -----
@@ -221,7 +231,8 @@ discarded are not reported.
 Kill
 ----
 
-While ``kill_i`` is high, no request is accepted and no AR is issued. In the first cycle of kill:
+Kill takes effect one cycle after ``kill_i`` rises, through the boundary register. From then on,
+while the registered kill is high, no request is accepted and no AR is issued. In its first cycle:
 
 * every request queue, order FIFO, current burst and output FIFO is flushed;
 * every busy ID is marked for discard;
@@ -231,8 +242,8 @@ While ``kill_i`` is high, no request is accepted and no AR is issued. In the fir
 A discarded ID is freed when its last beat arrives, and its data, done and error flags are not
 written, so its old slot can be reused at once. ARs already in a
 port's register slice still leave, because ARVALID cannot be withdrawn. ``idle_o`` rises 2 cycles
-after the R handshake of the last beat owed and stays low while any ID is busy. The command processor
-must hold ``kill_i`` until ``idle_o`` is high. An assumption in ``irz_rd_engine`` checks this.
+after the R handshake of the last beat owed and stays low while any ID is busy. The command processor must hold ``kill_i`` until ``idle_o`` is high.
+An assumption in ``irz_rd_engine_core`` checks this on the registered kill.
 
 Idle
 ----

@@ -47,7 +47,7 @@ Ports
      - level, held by the command processor until ``idle_o`` is high
    * - ``idle_o``
      - out
-     - low from the cycle after a DOT or AXPY start until the last write beat is accepted
+     - low from the second cycle after a DOT or AXPY start until the last write beat is accepted
    * - ``flag_invalid_o``, ``flag_overflow_o``
      - out
      - sticky flags of the command, cleared at every start
@@ -65,6 +65,14 @@ Ports
      - the 8 bytes written by DOT, 0 after any other start, held until the next start
 
 The ``Cfg`` parameter is accepted for uniformity. No structure of the unit is sized by it.
+
+``rst_ni`` passes through the unit's reset stage (``irz_rst_stage``, ``irz_pkg::UnitResetStages``
+flops), and every flop of the unit is reset by its output, so the unit leaves reset two cycles after
+``rst_ni`` rises, on the same edge as every other unit. The start, the command and kill enter through
+``irz_cmd_reg`` and are used only from there, so the unit acts on each of them one cycle after the
+command processor raises it. The command is held in that register from its start to the next one.
+The only path from an input to an output inside one cycle is from the read beats to
+``rd_rsp_ready_o``, both on the links with the read engine.
 
 Command setup
 -------------
@@ -190,16 +198,17 @@ start. Lanes that are not started raise nothing, and the INT8 lanes have no flag
 Kill and reset
 --------------
 
-While ``kill_i`` is high both read streams stop, the output queue is flushed, ``wr_valid_o`` is low
-and every read beat is accepted and dropped. Operations already in the lanes finish, and their results
-are discarded. ``idle_o`` rises when no lane operation is left, at most 8 cycles after the kill in the
+Kill takes effect one cycle after ``kill_i`` rises and ends one cycle after it falls. While it is in
+effect both read streams stop, the output queue is flushed, ``wr_valid_o`` is low and every read beat
+is accepted and dropped. Operations already in the lanes finish, and their results are discarded.
+``idle_o`` rises when no lane operation is left, at most 9 cycles after ``kill_i`` rises in the
 testbench. A write burst that was cut by the kill is dropped by the write engine.
 
 A beat that carries ``rsp.err`` is never consumed. The unit waits on it until the kill that follows the
 read engine's READ_ERROR, so no result computed from a failed read is written.
 
 Reset clears the mode, the counters, the pipeline valid bits and the flags. Data registers are not
-reset.
+reset. Every valid and ready output is low until the reset stage releases.
 
 Assertions
 ----------
@@ -252,7 +261,8 @@ them is caught.
    * - ``vec_mixed_stalls``, ``vec_mixed_slow_memory``
      - every type and command in turn, 50% stalls on every channel, or 300 to 400 cycles of latency
    * - ``vec_kill_axpy``, ``vec_kill_dot``, ``vec_reset_dot``, ``vec_reset_axpy``
-     - a kill or a reset in mid-command, then the same case again from the first cycle after
+     - a kill or a reset in mid-command, then the same case again from the first cycle after the
+       kill or after the reset stage releases
    * - ``vec_read_error``
      - an error burst in mid-stream, which must not be consumed, followed by a kill
    * - ``vec_random_*``

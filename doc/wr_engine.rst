@@ -8,8 +8,9 @@ that would strobe a byte outside its region, or that has a beat lying wholly out
 issued.
 
 The engine is built from one ingress (irz_wr_engine_ingress) and one port pipeline
-(irz_wr_engine_port) per write port, and a small record and error block in irz_wr_engine. Sizes and AXI
-attributes are localparams of irz_wr_engine_pkg.
+(irz_wr_engine_port) per write port, and a small record and error block in irz_wr_engine_core. The
+top module irz_wr_engine holds the unit boundary: the reset stage, the command register and the
+record register. Sizes and AXI attributes are localparams of irz_wr_engine_pkg.
 
 Ports
 -----
@@ -57,11 +58,20 @@ Ports
    * - rec_idle_o
      - out
      - logic
-     - no record is waiting for its B response or its rec_done_o pulse
+     - no record is waiting in the record register, for its B response or for its rec_done_o pulse
    * - axi_req_o, axi_rsp_i
      - out, in
      - axi_req_t, axi_rsp_t [Cfg.NumWrPorts]
      - AXI4 write masters (AW, W, B)
+
+``rst_ni`` passes through the unit's reset stage (``irz_rst_stage``, ``irz_pkg::UnitResetStages``
+flops), and every flop of the engine is reset by its output, so the engine leaves reset two cycles
+after ``rst_ni`` rises, on the same edge as every other unit. The region table and kill enter through
+``irz_cmd_reg``. The table is loaded with ``cmd_start_i`` and is used from the next cycle until the
+next start, and kill takes effect one cycle after ``kill_i`` rises and ends one cycle after it falls.
+Records enter through a two-entry registered stage (``irz_skid``), so ``rec_ready_o`` comes from a
+flop and a record reaches its port one cycle after it is accepted, at one record per cycle. No ready
+of a client depends on ``kill_i``, on the record channel or on another client in the same cycle.
 
 Client bursts
 -------------
@@ -71,11 +81,18 @@ from the first beat and ignored on the others. Data and strobes are taken from e
 beat address must be 64-byte aligned, and ``last`` must be set on beat ``len`` exactly. A client holds
 ``beat_valid_i`` and the beat stable until it is accepted, except while ``kill_i`` is high.
 
-The port is address bit 8. Each port arbitrates round robin among the clients whose next burst targets
-it and the record channel, one burst per grant. Once a port has taken the first beat of a burst it
-takes only that client's beats until the last one, so beats of different bursts never interleave on
-one port. A client in the middle of a burst is not seen by the other port. A client can stream
-back-to-back bursts with no idle cycle between them, and each port takes one beat per cycle.
+The port is address bit 8. Each port is parked on one client and takes a first beat only from that
+client, and only when the beat targets the port, so a client's ready depends on its own beat and on
+registered state alone. A client whose first beat waits on a port (valid, not taken, not in a burst
+on either port) moves the park to it at the next clock edge, round robin among the waiting clients,
+once the parked client is no longer waiting. Because a waiting client holds its beat, the park has
+moved by the time the current burst ends, and the next burst starts without a gap. A client that
+becomes valid while the port is parked on another idle client waits one cycle. A record in the record
+register takes the port ahead of a client's first beat. Once a port has taken the first beat of a
+burst it takes only that client's beats until the last one, so beats of different bursts never
+interleave on one port. A client in the middle of a burst is not seen by the other port. Both ports
+can be parked on the same client, so one client streams back-to-back bursts on alternating ports with
+no idle cycle between them, and each port takes one beat per cycle.
 
 Region check
 ------------
@@ -153,7 +170,8 @@ AXI usage
 With one ID per port, B responses return in AW order. Each port keeps the address and kind (data or
 record) of every committed burst in an irz_fifo_ram of Cfg.WrOutstanding entries, and pops it on each
 B response. An entry is padded to 64 bits, so the default configuration uses one 128x64 register-file
-macro per port. BREADY is high whenever that queue holds a burst, so every B response is accepted at once.
+macro per port. BREADY is high from the first cycle after the reset stage releases, so every B response
+is accepted at once.
 
 A port admits a new burst only while fewer than Cfg.WrOutstanding bursts (data and records together)
 are between acceptance and their B response, and fewer than AwQueueDepth are between acceptance and
@@ -164,8 +182,8 @@ Records
 -------
 
 A record is one beat. Its AWADDR is the record address rounded down to 64 bytes, the 32 record bytes are
-placed in the half selected by address bit 5, and only that half is strobed. Records arbitrate with
-the clients on the port of their address bit 8. Up to RecOutstanding (16) records can be in flight.
+placed in the half selected by address bit 5, and only that half is strobed. A record leaves the record
+register for the port of its address bit 8, ahead of any client's first beat there. Up to RecOutstanding (16) records can be in flight.
 
 ``rec_done_o`` pulses once per record in the order the records were accepted, one cycle after the
 record's B response at the earliest, and ``rec_err_o`` is high with the pulse when the response was
@@ -195,8 +213,9 @@ engine keeps working after an error until the command processor kills the comman
 Kill
 ----
 
-While ``kill_i`` is high every ``beat_ready_o`` is low. A burst whose last beat had been accepted
-before the kill is finished normally. It is written when it passed the check, and its B response is
+Kill takes effect one cycle after ``kill_i`` rises, through the boundary register, and from then on
+every ``beat_ready_o`` is low until one cycle after ``kill_i`` falls. A burst whose last beat had been
+accepted before the kill took effect is finished normally. It is written when it passed the check, and its B response is
 collected. A burst that was only partly accepted is discarded. Its staged beats are dropped and no AW
 is issued for it, and no error is reported for it. ``idle_o`` rises once every committed data burst
 has its B response. No per-command RAM state needs clearing, because the staging buffer is emptied by
@@ -205,9 +224,9 @@ its pointers.
 Reset
 -----
 
-While ``rst_ni`` is low every valid and ready output is low. The client and record readies stay low for
-one more cycle after reset, because they are formed from the inputs. Bursts outstanding at reset are
-abandoned.
+While ``rst_ni`` is low, and until the reset stage releases two cycles after it rises, every valid and
+ready output is low. From the first cycle after that BREADY is high, and a client beat or a record can
+be accepted. Bursts and records outstanding at reset are abandoned.
 
 Verification
 ------------
@@ -228,10 +247,12 @@ the memory image is compared byte for byte with the image expected from the acce
 records, so bytes around every region must be unwritten. Error events, ``rec_done_o`` order and
 ``rec_err_o``, ``idle_o`` against the bursts open in the memory and ``rec_idle_o`` are checked every
 cycle, and idle must follow every kill within 40,000 cycles. A watchdog ends a run after 3,000,000
-cycles.
+cycles. The clients see kill one cycle after the testbench raises it, as the engine does, and a
+command starts only after the reset stage has released.
 
 The testbench also counts, per port and from the handshakes, the beats accepted but not yet taken on
-W and the bursts accepted but not yet taken on AW. Out-of-bounds bursts are left out of both counts.
+W and the bursts accepted but not yet taken on AW. A record is counted when it leaves the record
+register. Out-of-bounds bursts are left out of both counts.
 The first count must never exceed BeatBufDepth plus WOutDepth (35 beats) and the second never
 AwQueueDepth (8). The tests that fill the buffer also require each port to reach 35 beats while a
 client waits, and 8 bursts where AWREADY is held. At the end no AW or W beat may be left unmatched in

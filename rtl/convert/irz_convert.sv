@@ -33,6 +33,10 @@ module irz_convert #(
 
   localparam int unsigned Directions = 2;
 
+  logic                          rst_n;
+  logic                          cmd_start;
+  irz_cmd_t                      cmd;
+  logic                          kill;
   logic                          is_convert;
   direction_e                    start_direction;
   direction_e                    direction;
@@ -48,16 +52,35 @@ module irz_convert #(
   logic         [          63:0] count           [Directions];
   logic         [Directions-1:0] cap_overflow;
 
-  assign is_convert = (irz_opcode_e'(cmd_i.desc.opcode) == OpConvert);
-  assign start_direction = direction_e'(cmd_i.desc.flags[FlagToCsrBit]);
-  assign start[DirToBcsr] = cmd_start_i && is_convert && (start_direction == DirToBcsr);
-  assign start[DirToCsr] = cmd_start_i && is_convert && (start_direction == DirToCsr);
+  // reset stage
+  irz_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  // command boundary
+  irz_cmd_reg u_cmd_reg (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .cmd_start_i(cmd_start_i),
+      .cmd_i      (cmd_i),
+      .kill_i     (kill_i),
+      .cmd_start_o(cmd_start),
+      .cmd_o      (cmd),
+      .kill_o     (kill)
+  );
+
+  assign is_convert = (irz_opcode_e'(cmd.desc.opcode) == OpConvert);
+  assign start_direction = direction_e'(cmd.desc.flags[FlagToCsrBit]);
+  assign start[DirToBcsr] = cmd_start && is_convert && (start_direction == DirToBcsr);
+  assign start[DirToCsr] = cmd_start && is_convert && (start_direction == DirToCsr);
 
   // output select, kept from the last convert start
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       direction <= DirToBcsr;
-    end else if (cmd_start_i && is_convert) begin
+    end else if (cmd_start && is_convert) begin
       direction <= start_direction;
     end
   end
@@ -66,10 +89,10 @@ module irz_convert #(
       .Cfg(Cfg)
   ) u_bcsr (
       .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
+      .rst_ni        (rst_n),
       .cmd_start_i   (start[DirToBcsr]),
-      .cmd_i         (cmd_i),
-      .kill_i        (kill_i),
+      .cmd_i         (cmd),
+      .kill_i        (kill),
       .idle_o        (idle[DirToBcsr]),
       .err_valid_o   (err_valid[DirToBcsr]),
       .err_o         (err[DirToBcsr]),
@@ -90,10 +113,10 @@ module irz_convert #(
       .Cfg(Cfg)
   ) u_csr (
       .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
+      .rst_ni        (rst_n),
       .cmd_start_i   (start[DirToCsr]),
-      .cmd_i         (cmd_i),
-      .kill_i        (kill_i),
+      .cmd_i         (cmd),
+      .kill_i        (kill),
       .idle_o        (idle[DirToCsr]),
       .err_valid_o   (err_valid[DirToCsr]),
       .err_o         (err[DirToCsr]),
@@ -125,10 +148,10 @@ module irz_convert #(
 `ifndef SYNTHESIS
   // the other direction never drives a valid
   other_quiet_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       (rd_req_valid[!direction] == '0) && (wr_valid[!direction] == '0) && !err_valid[!direction]);
   one_direction_busy_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) idle[DirToBcsr] || idle[DirToCsr]);
+  assert property (@(posedge clk_i) disable iff (!rst_n) idle[DirToBcsr] || idle[DirToCsr]);
 `endif
 
 endmodule

@@ -43,6 +43,7 @@ module irz_convert_bcsr_rowptr #(
   logic      [                   1:0] row_lane_q;
   logic      [            EntryW-1:0] row_first_q;
   logic      [            EntryW-1:0] row_end_q;
+  logic      [            EntryW-1:0] entry_end_q;
 
   logic                               fetch_take;
   logic                               buf_valid;
@@ -80,7 +81,7 @@ module irz_convert_bcsr_rowptr #(
       .row_valid_i(fetch_q),
       .row_take_o (fetch_take),
       .row_first_i('0),
-      .row_end_i  (EntryW'(cmd_i.desc.m) + 1'b1),
+      .row_end_i  (entry_end_q),
       .req_valid_o(req_valid_o),
       .req_o      (req_o),
       .req_grant_i(req_grant_i),
@@ -177,6 +178,7 @@ module irz_convert_bcsr_rowptr #(
   always_ff @(posedge clk_i) begin
     if (start_i) begin
       entry_addr_q <= cmd_i.desc.a_rowptr;
+      entry_end_q <= EntryW'(cmd_i.desc.m) + 1'b1;
       prev_q <= '0;
     end else if (walk) begin
       entry_addr_q <= entry_addr_q + 64'd8;

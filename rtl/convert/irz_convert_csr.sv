@@ -124,6 +124,7 @@ module irz_convert_csr #(
   irz_err_t                                  emit_err;
   logic                                      emit_done;
   logic          [                     63:0] emit_count;
+  logic                                      emit_overflow;
   logic                                      rp_valid;
   logic                                      rp_ready;
   axi_addr_t                                 rp_addr;
@@ -402,7 +403,8 @@ module irz_convert_csr #(
       .value_bytes_o (vl_bytes),
       .value_data_o  (vl_data),
       .done_o        (emit_done),
-      .count_o       (emit_count)
+      .count_o       (emit_count),
+      .overflow_o    (emit_overflow)
   );
 
   irz_convert_csr_pack #(
@@ -516,7 +518,7 @@ module irz_convert_csr #(
   assign err_o = rowptr_err_valid ? rowptr_err : emit_err;
   assign idle_o = !active_q;
   assign count_o = emit_count;
-  assign cap_overflow_o = mine_q && (emit_count > cmd_i.desc.cap);
+  assign cap_overflow_o = mine_q && emit_overflow;
 
 `ifndef SYNTHESIS
   // offered requests and beats stay until taken

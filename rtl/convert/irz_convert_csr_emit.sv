@@ -36,7 +36,8 @@ module irz_convert_csr_emit #(
     output logic               [  5:0] value_bytes_o,
     output logic               [255:0] value_data_o,
     output logic                       done_o,
-    output logic               [ 63:0] count_o
+    output logic               [ 63:0] count_o,
+    output logic                       overflow_o
 );
 
   import irz_pkg::*;
@@ -106,6 +107,7 @@ module irz_convert_csr_emit #(
   logic       [          2:0] written;
   logic       [         63:0] count_q;
   logic       [         63:0] room_q;
+  logic                       overflow_q;
   logic       [         63:0] count_next;
   logic       [RowCountW-1:0] rows_done_q;
   axi_addr_t                  rowptr_addr_q;
@@ -329,6 +331,7 @@ module irz_convert_csr_emit #(
       vl_valid_q <= 1'b0;
       count_q <= '0;
       room_q <= '0;
+      overflow_q <= 1'b0;
       rows_done_q <= '0;
     end else if (kill_i) begin
       rp_valid_q <= 1'b0;
@@ -341,6 +344,7 @@ module irz_convert_csr_emit #(
       vl_valid_q <= 1'b0;
       count_q <= '0;
       room_q <= cmd_i.desc.cap;
+      overflow_q <= 1'b0;
       rows_done_q <= '0;
     end else if (advance) begin
       rp_valid_q <= e2_valid_q && e2_row_end_q;
@@ -349,6 +353,9 @@ module irz_convert_csr_emit #(
       if (e2_valid_q) begin
         count_q <= count_next;
         room_q  <= room_q - 64'(written);
+        if (written != kept) begin
+          overflow_q <= 1'b1;
+        end
         if (e2_row_end_q) begin
           rows_done_q <= rows_done_q + 1'b1;
         end
@@ -395,6 +402,7 @@ module irz_convert_csr_emit #(
 
   assign done_o = running_q && (rows_done_q == rows_q) && !rp_valid_q && !ix_valid_q && !vl_valid_q;
   assign count_o = count_q;
+  assign overflow_o = overflow_q;
 
 `ifndef SYNTHESIS
   pass_hold_a :
@@ -419,6 +427,9 @@ module irz_convert_csr_emit #(
   ) |-> count_q >= $past(
       count_q
   ));
+  overflow_is_count_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || kill_i || start_i)
+      running_q |-> overflow_q == (count_q > cmd_i.desc.cap));
 `endif
 
 endmodule

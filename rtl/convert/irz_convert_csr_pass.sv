@@ -39,8 +39,8 @@ module irz_convert_csr_pass #(
   } fetch_t;
 
   irz_dtype_e                            dtype;
-  logic       [             BlkDimW-1:0] last_row;
-  logic       [                     2:0] edge_rows;
+  logic       [             BlkDimW-1:0] last_row_q;
+  logic       [                     2:0] edge_rows_q;
 
   // block row being split into element rows
   logic                                  cur_valid_q;
@@ -76,8 +76,18 @@ module irz_convert_csr_pass #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign dtype = irz_dtype_e'(cmd_i.desc.dtype);
-  assign last_row = cmd_i.mb - 1'b1;
-  assign edge_rows = (cmd_i.desc.m[1:0] == 2'd0) ? 3'd4 : {1'b0, cmd_i.desc.m[1:0]};
+
+  // the command is stable while it runs, and the first row comes long after its row pointers are
+  // read, so these follow the command one cycle late
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_row_q  <= '0;
+      edge_rows_q <= 3'd4;
+    end else begin
+      last_row_q  <= cmd_i.mb - 1'b1;
+      edge_rows_q <= (cmd_i.desc.m[1:0] == 2'd0) ? 3'd4 : {1'b0, cmd_i.desc.m[1:0]};
+    end
+  end
 
   always_comb begin
     case (dtype)
@@ -113,7 +123,7 @@ module irz_convert_csr_pass #(
     if (load && row_valid_i) begin
       cur_count_q <= row_i.count;
       cur_first_low_q <= row_i.first[1:0];
-      cur_rows_q <= (row_i.row == last_row) ? edge_rows : 3'd4;
+      cur_rows_q <= (row_i.row == last_row_q) ? edge_rows_q : 3'd4;
       cur_idx_addr_q <= cmd_i.desc.a_colidx + {29'd0, row_i.first, 2'd0};
       cur_val_lo_q <= cmd_i.desc.a_values + (64'(row_i.first) << block_shift);
       cur_val_hi_q <= cmd_i.desc.a_values + {24'd0, row_i.first, 7'd64};

@@ -306,7 +306,11 @@ module irz_wr_engine_port #(
 `ifndef SYNTHESIS
   // a flop whose reset saw no falling edge in simulation takes its reset value at the first clock
   // edge, so the checks of outputs in reset start after that edge
-  logic first_edge_q = 1'b0;
+  logic first_edge_q;
+
+  initial begin
+    first_edge_q = 1'b0;
+  end
 
   always @(posedge clk_i) begin
     first_edge_q <= 1'b1;

@@ -628,6 +628,8 @@ module convert_tb;
     rst_n <= 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
+    // the command processor leaves reset with the unit, after the same reset stage
+    repeat (UnitResetStages) @(posedge clk);
     @(posedge clk);
     if (!idle) begin
       $display("ERROR: %s: not idle after reset", name);
@@ -706,13 +708,16 @@ module convert_tb;
     event_errors = 0;
     cycle_count = 0;
     bad_beat_on = 0;
-    rst_n = 1'b0;
+    // start high so the first reset is an edge that the asynchronous flops see
+    rst_n = 1'b1;
     cmd_start = 1'b0;
     kill = 1'b0;
     cmd = '0;
+    #1;
+    rst_n = 1'b0;
     repeat (3) @(posedge clk);
-    rst_n = 1'b1;
-    repeat (2) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (UnitResetStages + 2) @(posedge clk);
 
     case (test)
       "types": begin
