@@ -196,7 +196,7 @@ proof of N cycles checks cycles 0 to N - 1. Run times are processor times.
    * - ``rd_engine_reach``
      - both IDs of a port busy, both reorder slots of a port busy
      - 4
-     - 7 s
+     - 9 s
    * - ``rd_engine_reach``
      - the output queue of a client full
      - 10
@@ -212,7 +212,7 @@ proof of N cycles checks cycles 0 to N - 1. Run times are processor times.
    * - ``wr_engine_reach``
      - the AW queue full
      - 5
-     - 8 s
+     - 10 s
    * - ``wr_engine_reach``
      - all 4 bursts of the port outstanding, the staging buffer full, a fifth beat written to its
        slot 0, and the W queue full
@@ -551,18 +551,21 @@ Every harness starts in reset and may assert reset again in any later cycle.
        port and a 2-beat output queue, bursts of 1 to 4 beats, kill, SLVERR
      - see below
      - ``abc bmc3``
-     - bounded, 13 cycles from reset, 43 s
+     - bounded, 13 cycles from reset, 80 s
    * - ``wr_engine``
      - ``irz_wr_engine_core`` with 1 port, 2 clients, 4 bursts outstanding, 4 staged beats, 2 queued AWs
        and 2 queued W beats, no records, kill
      - AW form and region, W beat count, W after AW, kill and idle, reset (see below)
      - ``abc bmc3``
-     - bounded, 14 cycles from reset, 13 s
+     - bounded, 14 cycles from reset, 27 s
    * - ``wr_engine_region``
      - as ``wr_engine``
      - as ``wr_engine``, and every strobed byte inside the burst's region
      - ``abc bmc3``
-     - bounded, 10 cycles from reset, 16 s
+     - bounded, 10 cycles from reset, 28 s
+
+The read and write engine times were taken one proof at a time on a machine loaded with other jobs
+(a load average of about 30 on 8 cores).
 
 The entries of the queue proofs carry their push number as data (one bit wider than the count), so
 a lost, repeated or reordered entry shows at the output.

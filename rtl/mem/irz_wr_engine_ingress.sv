@@ -244,6 +244,17 @@ module irz_wr_engine_ingress #(
   endproperty
   assert property (p_lock_client_free);
 
+  property p_park_in_range;
+    @(posedge clk_i) disable iff (!rst_ni) int'(park_q) < NumClients;
+  endproperty
+  assert property (p_park_in_range);
+
+  // only the parked client sees a ready for its first beat
+  property p_start_only_parked;
+    @(posedge clk_i) disable iff (!rst_ni) (start_ready & ~(NumClients'(1) << park_q)) == '0;
+  endproperty
+  assert property (p_start_only_parked);
+
   property p_no_ready_in_reset;
     @(posedge clk_i) disable iff (!first_edge_q) !rst_ni |-> !(|beat_ready_o) && !rec_ready_o && !stage_valid_o;
   endproperty
