@@ -4,10 +4,7 @@ module irz_block_array #(
     input  logic                                             clk_i,
     input  logic                                             rst_ni,
     input  logic                                             cmd_start_i,
-    // only the opcode and type of the command are used here
-    // verilator lint_off UNUSEDSIGNAL
     input  irz_pkg::irz_cmd_t                                cmd_i,
-    // verilator lint_on UNUSEDSIGNAL
     input  logic                                             kill_i,
     output logic                                             idle_o,
     // spmv products from the spmv path
@@ -44,17 +41,43 @@ module irz_block_array #(
   localparam int unsigned NumBufs = 2;
   localparam int unsigned CtxW = $bits(spmv_res_o[0].ctx);
 
+  // reset stage and command boundary
+  logic rst_n;
+  logic cmd_start;
+  // only the opcode and type are used here
+  // verilator lint_off UNUSEDSIGNAL
+  irz_cmd_t cmd;
+  // verilator lint_on UNUSEDSIGNAL
+  logic kill;
+
+  irz_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  irz_cmd_reg u_cmd_reg (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .cmd_start_i(cmd_start_i),
+      .cmd_i      (cmd_i),
+      .kill_i     (kill_i),
+      .cmd_start_o(cmd_start),
+      .cmd_o      (cmd),
+      .kill_o     (kill)
+  );
+
   // command mode
   logic spmv_mode_q;
   irz_dtype_e dtype_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       spmv_mode_q <= 1'b0;
       dtype_q <= TypeFp32;
-    end else if (cmd_start_i) begin
-      spmv_mode_q <= (irz_opcode_e'(cmd_i.desc.opcode) == OpSpmv);
-      dtype_q <= irz_dtype_e'(cmd_i.desc.dtype);
+    end else if (cmd_start) begin
+      spmv_mode_q <= (irz_opcode_e'(cmd.desc.opcode) == OpSpmv);
+      dtype_q <= irz_dtype_e'(cmd.desc.dtype);
     end
   end
 
@@ -66,7 +89,7 @@ module irz_block_array #(
   logic [NumBufs-1:0][Cfg.NumUnits-1:0] released_q;
   logic grp_fire;
 
-  assign grp_ready_o = ~grp_full_q[grp_i.group_buf] & ~kill_i;
+  assign grp_ready_o = ~grp_full_q[grp_i.group_buf] & ~kill;
   assign grp_fire = grp_valid_i & grp_ready_o;
 
   always_ff @(posedge clk_i) begin
@@ -98,8 +121,8 @@ module irz_block_array #(
 
     irz_block_issue u_issue (
         .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
-        .flush_i        (kill_i),
+        .rst_ni         (rst_n),
+        .flush_i        (kill),
         .job_valid_i    (bjob_valid_i[u] & ~spmv_mode_q),
         .job_ready_o    (bjob_ready_o[u]),
         .job_i          (bjob_i[u]),
@@ -118,12 +141,12 @@ module irz_block_array #(
     );
 
     // the accumulator closes the product handshake, its sum follows SumDelay cycles later
-    assign acc_req_valid_o[u] = issue_valid[u] & unit_ready[u] & ~kill_i;
+    assign acc_req_valid_o[u] = issue_valid[u] & unit_ready[u] & ~kill;
     assign acc_req_tag_o[u] = issue_prod[u].tag;
     assign issue_fire[u] = acc_req_valid_o[u] & acc_req_ready_i[u];
 
     // spmv form, x in the low elements of b
-    assign spmv_ready_o[u] = spmv_mode_q & unit_ready[u] & ~kill_i;
+    assign spmv_ready_o[u] = spmv_mode_q & unit_ready[u] & ~kill;
 
     always_comb begin
       if (spmv_mode_q) begin
@@ -145,7 +168,7 @@ module irz_block_array #(
 
     irz_block_unit u_unit (
         .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
+        .rst_ni         (rst_n),
         .dtype_i        (dtype_q),
         .prod_valid_i   (unit_valid[u]),
         .prod_ready_o   (unit_ready[u]),
@@ -158,7 +181,14 @@ module irz_block_array #(
         .idle_o         (unit_idle[u])
     );
 
-    assign unit_busy_o[u] = unit_valid[u] | ~unit_ready[u];
+    // registered, so the busy count lags the unit by one cycle
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
+        unit_busy_o[u] <= 1'b0;
+      end else begin
+        unit_busy_o[u] <= unit_valid[u] | ~unit_ready[u];
+      end
+    end
 
     assign spmv_res_valid_o[u] = unit_res_valid[u] & spmv_mode_q;
     assign spmv_res_o[u].sum = RawVecW'(unit_res[u].sum);
@@ -181,11 +211,11 @@ module irz_block_array #(
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       grp_full_q <= '0;
       released_q <= '0;
-    end else if (kill_i) begin
+    end else if (kill) begin
       grp_full_q <= '0;
       released_q <= '0;
     end else begin
@@ -204,11 +234,11 @@ module irz_block_array #(
   end
 
   // sticky flags
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       flag_invalid_o  <= 1'b0;
       flag_overflow_o <= 1'b0;
-    end else if (cmd_start_i) begin
+    end else if (cmd_start) begin
       flag_invalid_o  <= 1'b0;
       flag_overflow_o <= 1'b0;
     end else begin
@@ -227,13 +257,13 @@ module irz_block_array #(
     irz_spmv_prod_t spmv_prod_q;
     irz_blk_tag_t acc_req_tag_q;
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
         spmv_waiting_q <= 1'b0;
         acc_waiting_q  <= 1'b0;
       end else begin
-        spmv_waiting_q <= spmv_valid_i[u] & ~spmv_ready_o[u] & spmv_mode_q & ~kill_i;
-        acc_waiting_q  <= acc_req_valid_o[u] & ~acc_req_ready_i[u] & ~kill_i;
+        spmv_waiting_q <= spmv_valid_i[u] & ~spmv_ready_o[u] & spmv_mode_q & ~kill;
+        acc_waiting_q  <= acc_req_valid_o[u] & ~acc_req_ready_i[u] & ~kill;
       end
     end
 
@@ -243,22 +273,22 @@ module irz_block_array #(
     end
 
     spmv_hold_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || kill_i)
+    assert property (@(posedge clk_i) disable iff (!rst_n || kill)
         spmv_waiting_q |-> spmv_valid_i[u] && spmv_prod_i[u] == spmv_prod_q);
     acc_req_hold_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || kill_i)
+    assert property (@(posedge clk_i) disable iff (!rst_n || kill)
         acc_waiting_q |-> acc_req_valid_o[u] && acc_req_tag_o[u] == acc_req_tag_q);
     spmv_only_in_spmv_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) spmv_ready_o[u] |-> !issue_valid[u]);
+    assert property (@(posedge clk_i) disable iff (!rst_n) spmv_ready_o[u] |-> !issue_valid[u]);
   end
 
   grp_hold_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || kill_i)
+  assert property (@(posedge clk_i) disable iff (!rst_n || kill)
       grp_valid_i && !grp_ready_o |=> grp_valid_i && $stable(
       grp_i
   ));
   mode_stable_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_start_i |-> idle_o);
+  assert property (@(posedge clk_i) disable iff (!rst_n) cmd_start |-> idle_o);
 `endif
 
 endmodule

@@ -33,6 +33,13 @@ module irz_block_issue (
   logic [GroupSlots-1:0] first_member;
   logic fire;
   logic finishing;
+  logic next_valid_q;
+  irz_bjob_t next_q;
+  logic take;
+  logic current_free;
+  logic load_next;
+  logic load_input;
+  irz_bjob_t load_job;
 
   // lowest pending member
   assign first_member = members_q & (~members_q + GroupSlots'(1));
@@ -53,7 +60,15 @@ module irz_block_issue (
   // group that last held the buffer
   assign finishing = job_valid_q & group_full_i[buf_q] &
                      ((members_q == '0) | (fire & (members_q == first_member)));
-  assign job_ready_o = ~job_valid_q | finishing;
+
+  // the next job waits in its own register, so the ready is a flop and never sees the
+  // accumulator's ready of the same cycle
+  assign job_ready_o = ~next_valid_q;
+  assign take = job_valid_i & ~next_valid_q;
+  assign current_free = ~job_valid_q | finishing;
+  assign load_next = current_free & next_valid_q;
+  assign load_input = current_free & ~next_valid_q & take;
+  assign load_job = next_valid_q ? next_q : job_i;
 
   assign prod_o.a = slot_a_i;
   assign prod_o.b = b_q;
@@ -76,9 +91,9 @@ module irz_block_issue (
     end else if (flush_i) begin
       job_valid_q <= 1'b0;
       members_q   <= '0;
-    end else if (job_valid_i && job_ready_o) begin
+    end else if (load_next || load_input) begin
       job_valid_q <= 1'b1;
-      members_q   <= job_i.members;
+      members_q   <= load_job.members;
     end else if (finishing) begin
       job_valid_q <= 1'b0;
       members_q   <= '0;
@@ -88,18 +103,35 @@ module irz_block_issue (
   end
 
   always_ff @(posedge clk_i) begin
-    if (job_valid_i && job_ready_o) begin
-      b_q <= job_i.b;
-      kmask_q <= job_i.kmask;
-      cmask_q <= job_i.cmask;
-      col_q <= job_i.col;
-      buf_q <= job_i.group_buf;
-      half_q <= job_i.half;
-      group_done_q <= job_i.group_done;
+    if (load_next || load_input) begin
+      b_q <= load_job.b;
+      kmask_q <= load_job.kmask;
+      cmask_q <= load_job.cmask;
+      col_q <= load_job.col;
+      buf_q <= load_job.group_buf;
+      half_q <= load_job.half;
+      group_done_q <= load_job.group_done;
     end
   end
 
-  assign idle_o = ~job_valid_q;
+  // next job
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_valid_q <= 1'b0;
+    end else if (flush_i || load_next) begin
+      next_valid_q <= 1'b0;
+    end else if (take && !current_free) begin
+      next_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take && !current_free) begin
+      next_q <= job_i;
+    end
+  end
+
+  assign idle_o = ~job_valid_q & ~next_valid_q;
 
 `ifndef SYNTHESIS
   job_hold_a :
@@ -109,6 +141,8 @@ module irz_block_issue (
   ));
   members_only_with_job_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !job_valid_q |-> members_q == '0);
+  next_behind_current_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) next_valid_q |-> job_valid_q);
   fire_one_member_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fire |-> $onehot(first_member));
 `endif

@@ -17,6 +17,14 @@ module arith_tb;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
+  // flops start from random values and reset may already be low at time zero, so the first clock
+  // edge in reset is the one that clears the reset stage; assertions start after it
+  initial begin
+    $assertoff;
+    repeat (2) @(posedge clk);
+    $asserton;
+  end
+
   // watchdog
   always @(posedge clk) begin
     cycle <= cycle + 1;

@@ -99,14 +99,16 @@
     arr_start <= 1'b1;
     @(negedge clk);
     arr_start <= 1'b0;
+    // the start reaches the array through its boundary register
+    @(negedge clk);
     if (arr_invalid || arr_overflow) $fatal(1, "flags not cleared at command start");
   endtask
 
   localparam int unsigned DrainCycles = 40;
   localparam int unsigned ResetCycles = 3;
 
-  // Reset in mid-traffic. Nothing may leave the array while reset is asserted, and the next
-  // command starts in the first cycle after it ends.
+  // Reset in mid-traffic. Nothing may leave the array while reset is asserted or while its
+  // reset stage still holds it, and the next command starts in the first cycle after that.
   task automatic array_reset();
     rst_n = 1'b0;
     arr_kill <= 1'b0;
@@ -114,7 +116,8 @@
     grp_valid <= 1'b0;
     bjob_valid <= '0;
     acc_req_ready <= '0;
-    repeat (ResetCycles) begin
+    for (int unsigned step = 0; step < ResetCycles + UnitResetStages; step++) begin
+      if (step == ResetCycles) rst_n = 1'b1;
       @(negedge clk);
       checked++;
       if (spmv_ready != '0 || spmv_res_valid != '0 || acc_req_valid != '0 ||
@@ -124,7 +127,6 @@
                  spmv_res_valid, acc_req_valid, acc_res_valid);
       end
     end
-    rst_n = 1'b1;
   endtask
 
   task automatic array_start_now(input irz_opcode_e opcode, input irz_dtype_e dtype);
@@ -203,13 +205,15 @@
         array_reset();
         return;
       end
+      // the sources see the kill through their own boundary registers, so they withdraw their
+      // offers in the cycle after it is raised, together with the array
       if (arr_kill) begin
         if (spmv_ready != '0) $fatal(1, "spmv product accepted during the kill");
         arr_kill <= 1'b0;
+        stopping = 1'b1;
       end
       if (disturb == "kill" && loop_cycles == at) begin
         arr_kill <= 1'b1;
-        stopping = 1'b1;
         stop_cycle = cycle;
       end
 
@@ -392,18 +396,19 @@
         array_reset();
         return;
       end
+      // the sources withdraw their offers a cycle after the kill is raised, as the array does
       if (arr_kill) begin
         if (acc_req_valid != '0 || grp_ready) $fatal(1, "array took work during the kill");
         arr_kill <= 1'b0;
-      end
-      if (disturb == "kill" && loop_cycles == at) begin
-        arr_kill <= 1'b1;
         stopping = 1'b1;
-        stop_cycle = cycle;
         grps.delete();
         grp_pend = 1'b0;
         foreach (jobs[u]) jobs[u].delete();
         foreach (job_pend[u]) job_pend[u] = 1'b0;
+      end
+      if (disturb == "kill" && loop_cycles == at) begin
+        arr_kill <= 1'b1;
+        stop_cycle = cycle;
       end
       if (stopping && acc_res_valid != '0 && cycle > stop_cycle + DrainCycles) begin
         $fatal(1, "accumulator result %0d cycles after the kill", cycle - stop_cycle);
