@@ -4,10 +4,7 @@ module irz_accum #(
     input  logic                                             clk_i,
     input  logic                                             rst_ni,
     input  logic                                             cmd_start_i,
-    // only the opcode, type and dimensions are used here
-    // verilator lint_off UNUSEDSIGNAL
     input  irz_pkg::irz_cmd_t                                cmd_i,
-    // verilator lint_on UNUSEDSIGNAL
     input  logic                                             kill_i,
     output logic                                             idle_o,
     // window control from the dispatcher
@@ -46,6 +43,32 @@ module irz_accum #(
     $error("irz_accum: each unit owns exactly two banks");
   end
 
+  // reset stage and command boundary
+  logic rst_n;
+  logic cmd_start;
+  // only the opcode, type and dimensions are used here
+  // verilator lint_off UNUSEDSIGNAL
+  irz_cmd_t cmd;
+  // verilator lint_on UNUSEDSIGNAL
+  logic kill;
+
+  irz_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  irz_cmd_reg u_cmd_reg (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .cmd_start_i(cmd_start_i),
+      .cmd_i      (cmd_i),
+      .kill_i     (kill_i),
+      .cmd_start_o(cmd_start),
+      .cmd_o      (cmd),
+      .kill_o     (kill)
+  );
+
   // command mode
   logic fp64_q;
   logic int8_q;
@@ -57,33 +80,33 @@ module irz_accum #(
   logic [3:0] col_tail_q;
   logic clear;
 
-  assign clear = cmd_start_i | kill_i;
+  assign clear = cmd_start | kill;
 
   function automatic logic [3:0] tail_mask(logic [1:0] rest);
     return (rest == 2'd0) ? 4'hF : 4'((5'd1 << rest) - 5'd1);
   endfunction
 
   // an fp64 command keeps its sum path timing whatever the opcode, as the block array does
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       fp64_q <= 1'b0;
       int8_q <= 1'b0;
       symbolic_q <= 1'b0;
       spmm_q <= 1'b0;
-    end else if (cmd_start_i) begin
-      fp64_q <= (irz_dtype_e'(cmd_i.desc.dtype) == TypeFp64);
-      int8_q <= (irz_dtype_e'(cmd_i.desc.dtype) == TypeInt8);
-      symbolic_q <= (irz_opcode_e'(cmd_i.desc.opcode) == OpSymbolic);
-      spmm_q <= (irz_opcode_e'(cmd_i.desc.opcode) == OpSpmm);
+    end else if (cmd_start) begin
+      fp64_q <= (irz_dtype_e'(cmd.desc.dtype) == TypeFp64);
+      int8_q <= (irz_dtype_e'(cmd.desc.dtype) == TypeInt8);
+      symbolic_q <= (irz_opcode_e'(cmd.desc.opcode) == OpSymbolic);
+      spmm_q <= (irz_opcode_e'(cmd.desc.opcode) == OpSpmm);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (cmd_start_i) begin
-      last_row_q <= cmd_i.mb - 1'b1;
-      last_col_q <= cmd_i.nb - 1'b1;
-      row_tail_q <= tail_mask(cmd_i.desc.m[1:0]);
-      col_tail_q <= tail_mask(cmd_i.desc.n[1:0]);
+    if (cmd_start) begin
+      last_row_q <= cmd.mb - 1'b1;
+      last_col_q <= cmd.nb - 1'b1;
+      row_tail_q <= tail_mask(cmd.desc.m[1:0]);
+      col_tail_q <= tail_mask(cmd.desc.n[1:0]);
     end
   end
 
@@ -110,15 +133,16 @@ module irz_accum #(
   // out of reset before any window is taken
   logic running_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       running_q <= 1'b0;
     end else begin
       running_q <= 1'b1;
     end
   end
 
-  assign wctl_ready_o = running_q & ~kill_i & (wctl_i.finish | ~open_q[wctl_i.win.half]);
+  // a window start in the cycle that clears the halves would be lost, so it waits
+  assign wctl_ready_o = running_q & ~clear & (wctl_i.finish | ~open_q[wctl_i.win.half]);
   assign wctl_fire = wctl_valid_i & wctl_ready_o;
 
   // results per half, counted a cycle late
@@ -133,8 +157,8 @@ module irz_accum #(
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       open_q <= '0;
       finish_q <= '0;
       complete_q <= '0;
@@ -179,8 +203,8 @@ module irz_accum #(
   // drains run one at a time in window order, and windows alternate halves from half 0
   assign drain_start = ~draining_q & open_q[drain_turn_q] & complete_q[drain_turn_q] & ~clear;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       draining_q   <= 1'b0;
       drain_half_q <= 1'b0;
       drain_turn_q <= 1'b0;
@@ -212,8 +236,8 @@ module irz_accum #(
     assign look_written[u] = written_q[look_half[u]][look_slot[u]];
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       written_q <= '0;
     end else if (clear) begin
       written_q <= '0;
@@ -229,8 +253,8 @@ module irz_accum #(
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       summary_q <= '0;
     end else begin
       for (int unsigned h = 0; h < 2; h++) begin
@@ -311,7 +335,7 @@ module irz_accum #(
 `ifndef SYNTHESIS
         // the drain and the compute side never share a half
         ram_read_port_free_a :
-        assert property (@(posedge clk_i) disable iff (!rst_ni) !(unit_re && drain_re));
+        assert property (@(posedge clk_i) disable iff (!rst_n) !(unit_re && drain_re));
 `endif
       end
     end
@@ -341,8 +365,8 @@ module irz_accum #(
         .Unit(u)
     ) u_unit (
         .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .kill_i        (kill_i),
+        .rst_ni        (rst_n),
+        .kill_i        (kill),
         .fp64_i        (fp64_q),
         .open_i        (accepting),
         .plog_i        (plog),
@@ -393,7 +417,7 @@ module irz_accum #(
       .Cfg(Cfg)
   ) u_drain (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_n),
       .flush_i     (clear),
       .fp64_i      (fp64_q),
       .int8_i      (int8_q),
@@ -425,9 +449,9 @@ module irz_accum #(
       .Cfg(Cfg)
   ) u_check (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_ni         (rst_n),
       .clear_i        (clear),
-      .kill_i         (kill_i),
+      .kill_i         (kill),
       .fp64_i         (fp64_q),
       .plog_i         (plog),
       .acc_req_valid_i(acc_req_valid_i),
@@ -448,11 +472,11 @@ module irz_accum #(
   logic wctl_waiting_q;
   irz_gemm_wctl_t wctl_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       wctl_waiting_q <= 1'b0;
     end else begin
-      wctl_waiting_q <= wctl_valid_i & ~wctl_ready_o & ~kill_i;
+      wctl_waiting_q <= wctl_valid_i & ~wctl_ready_o & ~kill;
     end
   end
 
@@ -462,8 +486,8 @@ module irz_accum #(
 
   logic start_turn_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       start_turn_q <= 1'b0;
     end else if (clear) begin
       start_turn_q <= 1'b0;
@@ -473,18 +497,18 @@ module irz_accum #(
   end
 
   wctl_hold_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || kill_i)
+  assert property (@(posedge clk_i) disable iff (!rst_n || kill)
       wctl_waiting_q |-> wctl_valid_i && wctl_i == wctl_q);
   finish_of_open_half_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       wctl_fire && wctl_i.finish |-> open_q[wctl_i.win.half] && !finish_q[wctl_i.win.half]);
   window_fits_half_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       wctl_fire && !wctl_i.finish |->
       wctl_i.win.rows != '0 && 32'(wctl_i.win.rows) <= (32'd1 << wctl_i.win.wlog));
   for (genvar h = 0; h < 2; h++) begin : g_half_sva
     returned_bound_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_n)
         finish_q[h] |-> returned_q[h] <= products_q[h]);
   end
 
@@ -493,11 +517,11 @@ module irz_accum #(
     logic req_waiting_q;
     irz_blk_tag_t req_tag_q;
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
         req_waiting_q <= 1'b0;
       end else begin
-        req_waiting_q <= acc_req_valid_i[u] & ~acc_req_ready_o[u] & ~kill_i;
+        req_waiting_q <= acc_req_valid_i[u] & ~acc_req_ready_o[u] & ~kill;
       end
     end
 
@@ -506,26 +530,26 @@ module irz_accum #(
     end
 
     acc_req_hold_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || kill_i)
+    assert property (@(posedge clk_i) disable iff (!rst_n || kill)
         req_waiting_q |-> acc_req_valid_i[u] && acc_req_tag_i[u] == req_tag_q);
     no_product_of_next_window_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || kill_i)
+    assert property (@(posedge clk_i) disable iff (!rst_n || kill)
         acc_req_valid_i[u] |-> open_q[acc_req_tag_i[u].half] &&
         !complete_q[acc_req_tag_i[u].half] &&
         !(draining_q && drain_half_q == acc_req_tag_i[u].half));
   end
 
   windows_alternate_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       wctl_fire && !wctl_i.finish |-> wctl_i.win.half == start_turn_q);
   start_when_idle_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_start_i |-> idle_o);
+  assert property (@(posedge clk_i) disable iff (!rst_n) cmd_start |-> idle_o);
 
   // products without a result per half, so that a drain never reads a half that still owes one
   logic [1:0][7:0] flight_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       flight_q <= '0;
     end else begin
       for (int unsigned h = 0; h < 2; h++) begin
@@ -542,7 +566,7 @@ module irz_accum #(
   end
 
   drain_reads_settled_half_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       drain_rd_valid |-> flight_q[drain_half_q] == '0);
 `endif
 

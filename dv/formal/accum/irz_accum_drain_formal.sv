@@ -103,6 +103,16 @@ module irz_accum_drain_formal #(
       .cblk_o         (cblk)
   );
 
+  // the environment is made of other units, which see reset, start and kill as this unit does,
+  // after its reset stage and boundary register
+  logic rst_n;
+  logic cmd_start;
+  logic kill;
+
+  assign rst_n = u_dut.rst_n;
+  assign cmd_start = u_dut.cmd_start;
+  assign kill = u_dut.kill;
+
   // block units as delay lines
   logic [NumUnits-1:0] fire;
   logic [Latency:1] stage_valid_q[NumUnits];
@@ -113,8 +123,8 @@ module irz_accum_drain_formal #(
     assign res_valid[u] = stage_valid_q[u][Latency];
     assign res[u] = '{sum: '0, tag: stage_tag_q[u][Latency]};
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
         stage_valid_q[u] <= '0;
       end else begin
         stage_valid_q[u] <= {stage_valid_q[u][Latency-1:1], fire[u]};
@@ -144,7 +154,7 @@ module irz_accum_drain_formal #(
   logic turn_q;
 
   assign wctl_fire = wctl_valid_i && wctl_ready;
-  assign clear = cmd_start_i || kill_i;
+  assign clear = cmd_start || kill;
   assign drain_done = u_dut.drain_done;
 
   always_comb begin
@@ -168,8 +178,8 @@ module irz_accum_drain_formal #(
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       started_q <= '0;
       finished_q <= '0;
       turn_q <= 1'b0;
@@ -230,17 +240,17 @@ module irz_accum_drain_formal #(
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       kill_q <= 1'b0;
       wctl_wait_q <= 1'b0;
       req_wait_q <= '0;
       cmd_seen_q <= 1'b0;
     end else begin
-      kill_q <= kill_i;
-      wctl_wait_q <= wctl_valid_i && !wctl_ready && !kill_i;
-      req_wait_q <= req_valid_i & ~req_ready & {NumUnits{!kill_i}};
-      cmd_seen_q <= cmd_seen_q || cmd_start_i;
+      kill_q <= kill;
+      wctl_wait_q <= wctl_valid_i && !wctl_ready && !kill;
+      req_wait_q <= req_valid_i & ~req_ready & {NumUnits{!kill}};
+      cmd_seen_q <= cmd_seen_q || cmd_start;
     end
   end
 
@@ -248,24 +258,24 @@ module irz_accum_drain_formal #(
     if (first_q) begin
       assume (!rst_ni);
     end
-    if (rst_ni && !first_q) begin
-      if (kill_q && !kill_i) begin
+    if (rst_n && !first_q) begin
+      if (kill_q && !kill) begin
         assume (idle);
       end
-      if (cmd_start_i) begin
-        assume (idle && !kill_i);
+      if (cmd_start) begin
+        assume (idle && !kill);
       end
-      if (wctl_wait_q && !kill_i) begin
+      if (wctl_wait_q && !kill) begin
         assume (wctl_valid_i && (wctl_held_q == {wctl_finish_i, wctl_half_i, wctl_rows_i,
                 wctl_wlog_i, wctl_last_panel_i, wctl_products_i}));
       end
       for (int u = 0; u < NumUnits; u++) begin
-        if (req_wait_q[u] && !kill_i) begin
+        if (req_wait_q[u] && !kill) begin
           assume (req_valid_i[u] && (req_held_q[u] == {req_half_i[u], req_row_i[u], req_col_i[u]}));
         end
       end
     end
-    if (rst_ni) begin
+    if (rst_n) begin
       // windows alternate halves from half 0, a finish closes a started window with at least the
       // products already sent, and the rows fit the panel
       if (wctl_valid_i) begin
@@ -299,13 +309,16 @@ module irz_accum_drain_formal #(
   end
 
   always_comb begin
-    if (rst_ni && !first_q) begin
+    if (rst_n && !first_q) begin
       // a drain reads a half only when no product of it is in flight
       if (u_dut.drain_rd_valid) begin
         assert (flight[u_dut.drain_half_q] == '0);
       end
 
       // invariants that carry the induction
+      if (cmd_start) begin
+        assert (u_dut.cmd == cmd);
+      end
       assert (u_dut.draining_q == u_dut.u_drain.active_q);
       assert (!u_dut.u_drain.dense_q && !u_dut.spmm_q && !u_dut.fp64_q);
       if (!u_dut.u_drain.active_q) begin
@@ -328,7 +341,7 @@ module irz_accum_drain_formal #(
           assert (WinProductW'(returned_q[h]) == u_dut.returned_q[h] +
                   WinProductW'(u_dut.arrived_q[h]));
           assert (u_dut.win_q[h].rows != '0);
-        end else if (!kill_i) begin
+        end else if (!kill) begin
           assert (flight[h] == '0 && u_dut.returned_q[h] == '0 && u_dut.arrived_q[h] == '0);
         end
         if (u_dut.complete_q[h]) begin
@@ -344,7 +357,7 @@ module irz_accum_drain_formal #(
   // each tracker holds exactly the products in its block unit
   for (genvar u = 0; u < NumUnits; u++) begin : gen_track_check
     always_comb begin
-      if (rst_ni && !first_q) begin
+      if (rst_n && !first_q) begin
         for (int d = 1; d <= Latency; d++) begin
           assert (u_dut.g_unit[u].u_unit.track_valid_q[d] == stage_valid_q[u][d]);
           if (stage_valid_q[u][d]) begin

@@ -83,6 +83,8 @@ module accum_env #(
   bit symbolic;
   bit spmm;
   bit killed;
+  // the kill as the neighbouring units see it, through their own boundary registers
+  logic source_kill;
   int sum_delay;
   int latency;
   longint cycle = 0;
@@ -132,6 +134,10 @@ module accum_env #(
     while ((1 << w) < rows) w++;
     return w;
   endfunction
+
+  always @(posedge clk) begin
+    source_kill <= kill;
+  end
 
   // block array and block unit model
   always @(posedge clk) begin
@@ -212,7 +218,7 @@ module accum_env #(
 
         // next product, after its gap and the fp64 issue spacing
         if (!(req_valid[u] && !req_ready[u])) begin
-          if (blocked[u] > 0 || gap_left[u] > 0 || queue[u].size() == 0 || kill) begin
+          if (blocked[u] > 0 || gap_left[u] > 0 || queue[u].size() == 0 || source_kill) begin
             req_valid[u] <= 1'b0;
             if (blocked[u] > 0) blocked[u]--;
             if (gap_left[u] > 0 && queue[u].size() != 0) gap_left[u]--;
@@ -221,7 +227,7 @@ module accum_env #(
             req_tag[u]   <= queue[u][0].tag;
           end
         end
-        if (kill) begin
+        if (source_kill) begin
           req_valid[u] <= 1'b0;
         end
       end
@@ -717,6 +723,7 @@ module accum_env #(
       repeat (wait_cycles) @(posedge clk);
       if (!idle) kills_in_window++;
       kill <= 1'b1;
+      @(posedge clk);
       killed = 1'b1;
       @(posedge clk);
       while (feeding) @(posedge clk);
@@ -765,14 +772,15 @@ module accum_env #(
       wctl_valid <= 1'b0;
       for (int u = 0; u < NumUnits; u++) queue[u].delete();
       expect_q.delete();
-      repeat (3) begin
+      // the unit's reset stage holds it for UnitResetStages cycles after rst_n rises
+      for (int step = 0; step < 3 + int'(UnitResetStages); step++) begin
+        if (step == 3) rst_n <= 1'b1;
         @(posedge clk);
         if (req_ready != '0 || wctl_ready || cblk_valid) begin
           $error("tb: a valid or ready output is high in reset");
           errors++;
         end
       end
-      rst_n <= 1'b1;
       killed = 1'b0;
       cmd = '0;
       cmd.desc.dtype = int8 ? 4'd3 : (fp64 ? 4'd0 : 4'd1);
@@ -839,7 +847,7 @@ module accum_env #(
     end
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
-    repeat (2) @(posedge clk);
+    repeat (UnitResetStages) @(posedge clk);
     start_command(dtype, (test == "symbolic") ? 4 : ($test$plusargs("spmm") ? 2 : 3), m, n);
     case (test)
       "spmm": test_spmm(windows);
