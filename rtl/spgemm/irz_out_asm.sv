@@ -7,10 +7,7 @@ module irz_out_asm #(
     input  logic                   clk_i,
     input  logic                   rst_ni,
     input  logic                   cmd_start_i,
-    // opcode, type, cap, m and the output bases are used here
-    // verilator lint_off UNUSEDSIGNAL
     input  irz_pkg::irz_cmd_t      cmd_i,
-    // verilator lint_on UNUSEDSIGNAL
     input  logic                   kill_i,
     output logic                   idle_o,
     input  logic                   cblk_valid_i,
@@ -40,6 +37,32 @@ module irz_out_asm #(
     SrcValue  = 2'd2
   } source_e;
 
+  // reset stage and command boundary
+  logic                 rst_n;
+  logic                 cmd_start;
+  // opcode, type, cap, m and the output bases are used here
+  // verilator lint_off UNUSEDSIGNAL
+  irz_cmd_t             cmd;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                 kill;
+
+  irz_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  irz_cmd_reg u_cmd_reg (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .cmd_start_i(cmd_start_i),
+      .cmd_i      (cmd_i),
+      .kill_i     (kill_i),
+      .cmd_start_o(cmd_start),
+      .cmd_o      (cmd),
+      .kill_o     (kill)
+  );
+
   // command state
   logic                 active_q;
   logic                 gemm_q;
@@ -51,6 +74,8 @@ module irz_out_asm #(
   logic [RowCountW-1:0] rows_done_q;
   logic [CountW-1:0]    count_q;
   logic [CountW-1:0]    room_q;
+  logic                 room_left_q;
+  logic                 cap_overflow_q;
   axi_addr_t            rowptr_addr_q;
   axi_addr_t            colidx_addr_q;
   axi_addr_t            value_addr_q;
@@ -93,15 +118,15 @@ module irz_out_asm #(
   logic                 out_load;
   source_e              source;
 
-  assign is_gemm = (irz_opcode_e'(cmd_i.desc.opcode) == OpSpgemm) ||
-                   (irz_opcode_e'(cmd_i.desc.opcode) == OpSymbolic);
+  assign is_gemm = (irz_opcode_e'(cmd.desc.opcode) == OpSpgemm) ||
+                   (irz_opcode_e'(cmd.desc.opcode) == OpSymbolic);
 
   // one C record per cycle: a block or a row end
-  assign keep = !symbolic_q && (room_q != '0);
+  assign keep = !symbolic_q && room_left_q;
   assign need_value = cblk_i.block && keep;
   assign need_colidx = cblk_i.block && keep;
   assign need_rowptr = cblk_i.row_end;
-  assign can_take = active_q && !init_q && !kill_i &&
+  assign can_take = active_q && !init_q && !kill &&
                     (!need_value || value_push_ready) &&
                     (!need_colidx || colidx_ready) &&
                     (!need_rowptr || rowptr_ready);
@@ -109,34 +134,38 @@ module irz_out_asm #(
   assign take = cblk_valid_i && can_take;
 
   // row pointer entry 0 goes out first
-  assign rowptr_valid = active_q && !kill_i && (init_q || (cblk_valid_i && need_rowptr && can_take));
+  assign rowptr_valid = active_q && !kill && (init_q || (cblk_valid_i && need_rowptr && can_take));
   assign rowptr_addr = rowptr_addr_q;
   assign rowptr_data = init_q ? 64'd0 : count_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_q    <= 1'b0;
-      gemm_q      <= 1'b0;
-      symbolic_q  <= 1'b0;
-      wide_q      <= 1'b0;
-      init_q      <= 1'b0;
-      finish_q    <= 1'b0;
-      rows_q      <= '0;
-      rows_done_q <= '0;
-      count_q     <= '0;
-      room_q      <= '0;
-    end else if (cmd_start_i) begin
-      active_q    <= is_gemm;
-      gemm_q      <= irz_opcode_e'(cmd_i.desc.opcode) == OpSpgemm;
-      symbolic_q  <= irz_opcode_e'(cmd_i.desc.opcode) == OpSymbolic;
-      wide_q      <= irz_dtype_e'(cmd_i.desc.dtype) == TypeFp64;
-      init_q      <= is_gemm;
-      finish_q    <= 1'b0;
-      rows_q      <= RowCountW'(cmd_i.mb);
-      rows_done_q <= '0;
-      count_q     <= '0;
-      room_q      <= cmd_i.desc.cap;
-    end else if (kill_i) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q       <= 1'b0;
+      gemm_q         <= 1'b0;
+      symbolic_q     <= 1'b0;
+      wide_q         <= 1'b0;
+      init_q         <= 1'b0;
+      finish_q       <= 1'b0;
+      rows_q         <= '0;
+      rows_done_q    <= '0;
+      count_q        <= '0;
+      room_q         <= '0;
+      room_left_q    <= 1'b0;
+      cap_overflow_q <= 1'b0;
+    end else if (cmd_start) begin
+      active_q       <= is_gemm;
+      gemm_q         <= irz_opcode_e'(cmd.desc.opcode) == OpSpgemm;
+      symbolic_q     <= irz_opcode_e'(cmd.desc.opcode) == OpSymbolic;
+      wide_q         <= irz_dtype_e'(cmd.desc.dtype) == TypeFp64;
+      init_q         <= is_gemm;
+      finish_q       <= 1'b0;
+      rows_q         <= RowCountW'(cmd.mb);
+      rows_done_q    <= '0;
+      count_q        <= '0;
+      room_q         <= cmd.desc.cap;
+      room_left_q    <= cmd.desc.cap != '0;
+      cap_overflow_q <= 1'b0;
+    end else if (kill) begin
       active_q <= 1'b0;
       init_q   <= 1'b0;
       finish_q <= 1'b0;
@@ -144,10 +173,14 @@ module irz_out_asm #(
       if (init_q && rowptr_ready) begin
         init_q <= 1'b0;
       end
+      // the cap is compared here, a block at a time, and not on the count
       if (take && cblk_i.block) begin
         count_q <= count_q + 1'b1;
-        if (room_q != '0) begin
-          room_q <= room_q - 1'b1;
+        if (room_left_q) begin
+          room_q      <= room_q - 1'b1;
+          room_left_q <= room_q != CountW'(1);
+        end else if (gemm_q) begin
+          cap_overflow_q <= 1'b1;
         end
       end
       if (take && cblk_i.row_end) begin
@@ -165,10 +198,10 @@ module irz_out_asm #(
 
   // running output addresses
   always_ff @(posedge clk_i) begin
-    if (cmd_start_i) begin
-      rowptr_addr_q <= cmd_i.desc.c_rowptr;
-      colidx_addr_q <= cmd_i.desc.c_colidx;
-      value_addr_q  <= cmd_i.desc.c_values;
+    if (cmd_start) begin
+      rowptr_addr_q <= cmd.desc.c_rowptr;
+      colidx_addr_q <= cmd.desc.c_colidx;
+      value_addr_q  <= cmd.desc.c_values;
     end else begin
       if (rowptr_valid && rowptr_ready) begin
         rowptr_addr_q <= rowptr_addr_q + 64'd8;
@@ -185,8 +218,8 @@ module irz_out_asm #(
       .Region    (RegionOut0)
   ) u_rowptr (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .clear_i      (kill_i || cmd_start_i),
+      .rst_ni       (rst_n),
+      .clear_i      (kill || cmd_start),
       .entry_valid_i(rowptr_valid),
       .entry_ready_o(rowptr_ready),
       .entry_addr_i (rowptr_addr),
@@ -203,8 +236,8 @@ module irz_out_asm #(
       .Region    (RegionOut1)
   ) u_colidx (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .clear_i      (kill_i || cmd_start_i),
+      .rst_ni       (rst_n),
+      .clear_i      (kill || cmd_start),
       .entry_valid_i(cblk_valid_i && need_colidx && can_take),
       .entry_ready_o(colidx_ready),
       .entry_addr_i (colidx_addr_q),
@@ -226,8 +259,8 @@ module irz_out_asm #(
       .Depth(ValueDepth)
   ) u_values (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (kill_i || cmd_start_i),
+      .rst_ni     (rst_n),
+      .flush_i    (kill || cmd_start),
       .in_valid_i (cblk_valid_i && need_value && can_take),
       .in_ready_o (value_push_ready),
       .in_data_i  (value_push),
@@ -260,17 +293,17 @@ module irz_out_asm #(
   end
 
   assign out_free = !out_valid_q || wr_ready_i;
-  assign out_load = out_free && !kill_i &&
+  assign out_load = out_free && !kill &&
                     (rowptr_beat_valid || colidx_beat_valid || value_valid);
   assign rowptr_beat_ready = out_load && (source == SrcRowptr);
   assign colidx_beat_ready = out_load && (source == SrcColidx);
   assign value_pop = out_load && (source == SrcValue) && (!value_head.wide || value_half_q);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       out_valid_q  <= 1'b0;
       value_half_q <= 1'b0;
-    end else if (kill_i || cmd_start_i) begin
+    end else if (kill || cmd_start) begin
       out_valid_q  <= 1'b0;
       value_half_q <= 1'b0;
     end else begin
@@ -295,22 +328,22 @@ module irz_out_asm #(
     end
   end
 
-  assign wr_valid_o = out_valid_q && !kill_i;
+  assign wr_valid_o = out_valid_q && !kill;
   assign wr_o = out_q;
 
   assign idle_o = !active_q;
   assign count_o = count_q;
-  assign cap_overflow_o = gemm_q && (count_q > cmd_i.desc.cap);
+  assign cap_overflow_o = cap_overflow_q;
 
 `ifndef SYNTHESIS
   logic [BlkDimW-1:0] last_col_q;
   logic               row_open_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       row_open_q <= 1'b0;
       last_col_q <= '0;
-    end else if (cmd_start_i || kill_i) begin
+    end else if (cmd_start || kill) begin
       row_open_q <= 1'b0;
     end else if (take) begin
       row_open_q <= cblk_i.block;
@@ -321,29 +354,35 @@ module irz_out_asm #(
   end
 
   cblk_hold_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || kill_i)
+  assert property (@(posedge clk_i) disable iff (!rst_n || kill)
       cblk_valid_i && !cblk_ready_o |=> cblk_valid_i && $stable(cblk_i));
   wr_hold_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || kill_i)
+  assert property (@(posedge clk_i) disable iff (!rst_n || kill)
       wr_valid_o && !wr_ready_i |=> wr_valid_o && $stable(wr_o));
   one_kind_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       cblk_valid_i && active_q |-> cblk_i.block != cblk_i.row_end);
   rows_in_order_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || kill_i)
+  assert property (@(posedge clk_i) disable iff (!rst_n || kill)
       take |-> RowCountW'(cblk_i.row) == rows_done_q);
   columns_increase_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || kill_i)
+  assert property (@(posedge clk_i) disable iff (!rst_n || kill)
       take && cblk_i.block && row_open_q |-> cblk_i.col > last_col_q);
   no_rows_past_end_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || kill_i)
+  assert property (@(posedge clk_i) disable iff (!rst_n || kill)
       take |-> rows_done_q < rows_q);
   rowptr_never_decreases_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || kill_i)
-      !$past(cmd_start_i) |-> count_q >= $past(count_q));
+  assert property (@(posedge clk_i) disable iff (!rst_n || kill)
+      !$past(cmd_start) |-> count_q >= $past(count_q));
+  // the command register takes the next command a cycle before the count clears
+  cap_overflow_matches_count_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n || cmd_start)
+      cap_overflow_q == (gemm_q && count_q > cmd.desc.cap));
+  room_left_matches_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n) room_left_q == (room_q != '0));
   nothing_past_cap_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || kill_i)
-      take && need_value |-> count_q < cmd_i.desc.cap);
+  assert property (@(posedge clk_i) disable iff (!rst_n || kill)
+      take && need_value |-> count_q < cmd.desc.cap);
 `endif
 
 endmodule

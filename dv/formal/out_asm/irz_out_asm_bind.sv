@@ -1,9 +1,9 @@
 bind irz_out_asm irz_out_asm_sva u_entry_sva (
     .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .cmd_start_i  (cmd_start_i),
-    .cmd_i        (cmd_i),
-    .kill_i       (kill_i),
+    .rst_ni       (rst_n),
+    .cmd_start_i  (cmd_start),
+    .cmd_i        (cmd),
+    .kill_i       (kill),
     .active_i     (active_q),
     .take_i       (take),
     .cblk_i       (cblk_i),

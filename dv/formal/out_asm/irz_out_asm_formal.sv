@@ -51,6 +51,16 @@ module irz_out_asm_formal
 
   assign cmd = cmd_start_i ? cmd_new : cmd_q;
 
+  // the accumulator sees reset, start and kill as the assembler does, after its reset stage and
+  // boundary register
+  logic           rst_n;
+  logic           unit_start;
+  logic           unit_kill;
+
+  assign rst_n = u_dut.rst_n;
+  assign unit_start = u_dut.cmd_start;
+  assign unit_kill = u_dut.kill;
+
   // a stalled c record is held
   logic           stall_q;
   irz_gemm_cblk_t stall_cblk_q;
@@ -62,10 +72,10 @@ module irz_out_asm_formal
     cblk.row_end = !cblk_block_i;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       stall_q <= 1'b0;
-    end else if (cmd_start_i || kill_i) begin
+    end else if (unit_start || unit_kill) begin
       stall_q <= 1'b0;
     end else begin
       stall_q      <= cblk_valid_i && !cblk_ready;
@@ -102,8 +112,11 @@ module irz_out_asm_formal
     if (first_q) begin
       assume (!rst_ni);
     end
+    if (unit_start) begin
+      assume (idle && !unit_kill);
+    end
     if (cmd_start_i) begin
-      assume (idle && !kill_i);
+      assume (idle && !kill_i && !unit_start);
       assume (rowptr_base_i[2:0] == '0);
       assume (colidx_base_i[1:0] == '0);
       assume (value_base_i[5:0] == '0);
@@ -111,8 +124,15 @@ module irz_out_asm_formal
     if (cblk_valid_i && cblk_block_i) begin
       assume (!count[CountW-1]);
     end
-    if (stall_q && !cmd_start_i && !kill_i) begin
+    if (stall_q && !unit_start && !unit_kill) begin
       assume (cblk_valid_i && (cblk == stall_cblk_q));
+    end
+  end
+
+  // the room flag is a register of its own, which the induction needs tied to the room
+  always_comb begin
+    if (rst_n && !first_q) begin
+      assert (u_dut.room_left_q == (u_dut.room_q != '0));
     end
   end
 

@@ -51,6 +51,14 @@ module out_asm_tb;
     forever #5 clk = ~clk;
   end
 
+  // flops start from random values and reset may already be low at time zero, so the first clock
+  // edge in reset is the one that clears the reset stage; assertions start after it
+  initial begin
+    $assertoff;
+    repeat (2) @(posedge clk);
+    $asserton;
+  end
+
   always @(posedge clk) begin
     cycle_count <= cycle_count + 1;
     if (cycle_count > WatchdogCycles) $fatal(1, "watchdog: no end after %0d cycles", cycle_count);
@@ -244,8 +252,8 @@ module out_asm_tb;
     cmd = '0;
     wr_ready = 1'b0;
     repeat (3) @(posedge clk);
-    rst_n = 1'b1;
-    repeat (2) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (1 + UnitResetStages) @(posedge clk);
 
     run_case(0, 0, 1, 0, 0, 0);
     run_case(0, 0, 37, 5, 0, 0);
