@@ -4,10 +4,7 @@ module irz_gemm_feed #(
     input  logic                                        clk_i,
     input  logic                                        rst_ni,
     input  logic                                        cmd_start_i,
-    // only the opcode, type, dimensions and A values base are used here
-    // verilator lint_off UNUSEDSIGNAL
     input  irz_pkg::irz_cmd_t                           cmd_i,
-    // verilator lint_on UNUSEDSIGNAL
     input  logic                                        kill_i,
     output logic                                        idle_o,
     input  logic                                        aload_valid_i,
@@ -48,6 +45,32 @@ module irz_gemm_feed #(
     $error("irz_gemm_feed: each A buffer half must be a power of two of at least four beats");
   end
 
+  // reset stage and command boundary
+  logic rst_n;
+  logic cmd_start;
+  // only the opcode, type, dimensions and A values base are used here
+  // verilator lint_off UNUSEDSIGNAL
+  irz_cmd_t cmd;
+  // verilator lint_on UNUSEDSIGNAL
+  logic kill;
+
+  irz_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  irz_cmd_reg u_cmd_reg (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .cmd_start_i(cmd_start_i),
+      .cmd_i      (cmd_i),
+      .kill_i     (kill_i),
+      .cmd_start_o(cmd_start),
+      .cmd_o      (cmd),
+      .kill_o     (kill)
+  );
+
   // command
   logic flush;
   logic symbolic_q;
@@ -58,25 +81,25 @@ module irz_gemm_feed #(
   logic [BlkDimW-1:0] n_cols_q;
   logic [1:0] n_rem_q;
 
-  assign flush = kill_i || cmd_start_i;
+  assign flush = kill || cmd_start;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       symbolic_q   <= 1'b0;
       elem_shift_q <= 3'd2;
-    end else if (cmd_start_i) begin
-      symbolic_q   <= (irz_opcode_e'(cmd_i.desc.opcode) == OpSymbolic);
-      elem_shift_q <= elem_shift_in(irz_dtype_e'(cmd_i.desc.dtype));
+    end else if (cmd_start) begin
+      symbolic_q   <= (irz_opcode_e'(cmd.desc.opcode) == OpSymbolic);
+      elem_shift_q <= elem_shift_in(irz_dtype_e'(cmd.desc.dtype));
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (cmd_start_i) begin
-      base_beat_q <= cmd_i.desc.a_values[AxiAddrW-1:6];
-      m_rows_q <= BlkDimW'(cmd_i.desc.m >> 2);
-      m_rem_q <= cmd_i.desc.m[1:0];
-      n_cols_q <= BlkDimW'(cmd_i.desc.n >> 2);
-      n_rem_q <= cmd_i.desc.n[1:0];
+    if (cmd_start) begin
+      base_beat_q <= cmd.desc.a_values[AxiAddrW-1:6];
+      m_rows_q <= BlkDimW'(cmd.desc.m >> 2);
+      m_rem_q <= cmd.desc.m[1:0];
+      n_cols_q <= BlkDimW'(cmd.desc.n >> 2);
+      n_rem_q <= cmd.desc.n[1:0];
     end
   end
 
@@ -104,7 +127,7 @@ module irz_gemm_feed #(
       .Cfg(Cfg)
   ) u_load (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_ni         (rst_n),
       .flush_i        (flush),
       .elem_shift_i   (elem_shift_q),
       .base_beat_i    (base_beat_q),
@@ -136,7 +159,7 @@ module irz_gemm_feed #(
       .Cfg(Cfg)
   ) u_abuf (
       .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
+      .rst_ni    (rst_n),
       .rd_valid_i(rd_valid),
       .rd_half_i (rd_half),
       .rd_row_i  (rd_row),
@@ -159,7 +182,7 @@ module irz_gemm_feed #(
       .Cfg(Cfg)
   ) u_member (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_ni         (rst_n),
       .flush_i        (flush),
       .symbolic_i     (symbolic_q),
       .elem_shift_i   (elem_shift_q),
@@ -196,7 +219,7 @@ module irz_gemm_feed #(
       .Cfg(Cfg)
   ) u_dispatch (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_n),
       .flush_i     (flush),
       .n_cols_i    (n_cols_q),
       .n_rem_i     (n_rem_q),
@@ -220,15 +243,15 @@ module irz_gemm_feed #(
 
 `ifndef SYNTHESIS
   grp_hold_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
+  assert property (@(posedge clk_i) disable iff (!rst_n || flush)
       grp_valid_o && !grp_ready_i |=> grp_valid_o && $stable(
       grp_o
   ));
   no_a_reads_in_symbolic_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       symbolic_q |-> !a_rd_req_valid_o && !aload_valid_i);
   start_when_idle_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_start_i |-> idle_o);
+  assert property (@(posedge clk_i) disable iff (!rst_n) cmd_start |-> idle_o);
 `endif
 
 endmodule

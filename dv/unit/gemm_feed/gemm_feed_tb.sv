@@ -11,6 +11,14 @@ module gemm_feed_tb;
     forever #5 clk = ~clk;
   end
 
+  // flops start from random values and reset may already be low at time zero, so the first clock
+  // edge in reset is the one that clears the reset stages; assertions start after it
+  initial begin
+    $assertoff;
+    repeat (2) @(posedge clk);
+    $asserton;
+  end
+
   always @(posedge clk) begin
     cycles <= cycles + 1;
     if (cycles > watchdog) begin
