@@ -56,6 +56,15 @@ Ports
      - out, in, out
      - drained C blocks and row ends
 
+``rst_ni`` passes through the unit's own reset stage (``irz_rst_stage``, ``UnitResetStages`` flops),
+so the accumulator leaves reset on the same edge as every other unit. ``cmd_start_i``, ``cmd_i`` and
+``kill_i`` pass through a boundary register (``irz_cmd_reg``), and everything inside acts on its
+outputs, one cycle after the command processor raises them. The type and opcode flags, the last row
+and column block (mb - 1 and nb - 1) and the edge masks of m and n are loaded from the register at
+the registered start. The only paths from an input to an output in the same cycle stay within one
+link: ``acc_req_tag_i`` to ``acc_req_ready_o`` (half and hazard compare) and ``wctl_i`` to
+``wctl_ready_o`` (finish flag and half).
+
 Storage
 -------
 
@@ -158,13 +167,14 @@ Written flags
 Each half has one written flag per slot in flops. A product reads its slot's flag in the cycle its sum
 register loads and sets it at the end of that cycle, so the first product of a slot in a window
 starts from +0 (0 for INT8) whatever the RAM holds. The flags of a half are cleared in one cycle when
-its drain ends, and all flags are cleared at ``cmd_start_i`` and kill. No RAM is ever swept.
+its drain ends, and all flags are cleared at the registered start and kill. No RAM is ever swept.
 
 Windows
 -------
 
 A window start (``wctl_i.finish`` clear) is accepted when its half is not open, which is after the
-previous window of that half has drained. A finish is accepted at once and records the product count.
+previous window of that half has drained. ``wctl_ready_o`` is low in the cycle of the registered
+start or kill, because the halves are cleared in that cycle and a window taken then would be lost. A finish is accepted at once and records the product count.
 Results are counted per half by the half bit of their tag, and the half drains once the count equals
 the product count of the finish. A window with no products drains as soon as its finish arrives.
 Drains run one at a time in window order. Windows must alternate halves starting with half 0 at every
@@ -251,9 +261,10 @@ record, so consecutive SPMM passes of one-row windows lose one cycle between the
 Kill
 ----
 
-Kill and ``cmd_start_i`` close both halves, clear every written flag, stop the drain and empty the
-record FIFO. Ready stays low while kill is high and during reset. Products already in the block units still return
-their results up to 22 cycles later; they pass through the trackers and are not written.
+The registered start and kill close both halves, clear every written flag, stop the drain and empty
+the record FIFO. Ready stays low from the cycle after ``kill_i`` rises until the cycle after it falls,
+and during reset and the reset stage. Products already in the block units still return their results
+up to 22 cycles later. They pass through the trackers and are not written.
 ``idle_o`` rises once every tracker is empty.
 
 Assertions
@@ -381,8 +392,8 @@ window (order, drops, row ends) from the product stream, and compares every reco
    * - ``accum_random_test_cfg``
      - random windows at ``IrzTestCfg``
    * - ``accum_reset_int8``, ``accum_reset_fp64``
-     - reset in mid-traffic, every valid and ready output low during reset, and a command in the first
-       cycle after reset
+     - reset in mid-traffic, every valid and ready output low during reset and the reset stage, and a
+       command in the first cycle after the stage releases
    * - ``accum_spmm_fp32``, ``_fp64``, ``_int8``
      - SPMM rows of one to three panel passes (one pass with n = 21 for INT8), windows without
        products, and some windows of 2 to 4 rows, with output stalls

@@ -214,10 +214,11 @@ Block array
 -----------
 
 irz_block_array contains four block units, the double-buffered group operand registers and one issue
-stage per unit. The command type is latched at cmd_start_i, and an SPMV command selects the SpMV ports.
-Every other command that multiplies blocks uses the group operand ports and the accumulator ports.
-The sticky flags are cleared at cmd_start_i and collect the flags of in-range lanes of every unit.
-idle_o is high when no unit holds a product, no issue stage holds a job and no group buffer is full.
+stage per unit. The opcode and type are latched from the boundary register at the registered start,
+and an SPMV command selects the SpMV ports. Every other command that multiplies blocks uses the group
+operand ports and the accumulator ports. The sticky flags are cleared at the registered start and
+collect the flags of in-range lanes of every unit. idle_o is high when no unit holds a product, no
+issue stage holds a job and no group buffer is full.
 
 In SpMV form, row i of a block computes
 s_i = fma(a[i][3], x[3], fma(a[i][2], x[2], fma(a[i][1], x[1], fma(a[i][0], x[0], sum_i)))),
@@ -227,7 +228,10 @@ SpMV path can issue one product per unit per cycle in every type.
 For block products the A window buffer loads a k-group's A blocks into the group buffer that is not in
 use, one slot per cycle, and commits it with last. The dispatcher sends each B block (k, j) to unit
 j mod 4 as a job with the member slots that need it. The issue stage holds B stationary and issues one
-product per member in ascending slot order, with the tag {row of the slot, col of the job}. A job with
+product per member in ascending slot order, with the tag {row of the slot, col of the job}. Each issue
+stage also holds the next job in a register of its own, so bjob_ready_o is a flop (low only while that
+register is full) and never follows the accumulator's ready. The next job moves up in the cycle the
+current one finishes, so a unit still takes one job per cycle when every job has one member. A job with
 group_done set ends the group for its unit. A group buffer is released when all four units have ended
 its group, and a unit that has ended a group issues nothing more from that buffer until it is loaded
 again. A product is issued when the accumulator accepts its tag on acc_req, so the hazard tracker can
@@ -285,13 +289,24 @@ receives the result with its tag.
      - out
      - 1
      - sticky over the command
+   * - unit_busy_o
+     - out
+     - NumUnits
+     - unit took a product or sat in an FP64 product, one cycle late
+
+The array takes rst_ni through its own reset stage (irz_rst_stage, UnitResetStages flops) and leaves
+reset with every other unit. cmd_start_i, cmd_i and kill_i pass through a boundary register
+(irz_cmd_reg), so the array acts on a start or a kill one cycle after the command processor raises it,
+as every other unit does, and no output depends on these inputs in the same cycle. unit_busy_o is
+registered, so the PERF_BUSY count lags the units by one cycle. The only path from an input to an
+output in the same cycle is grp_i to grp_ready_o, which selects the buffer of the same load.
 
 SumDelay is Fp32MulStages (2) for FP32, BF16 and INT8 and Fp64MulStages (3) for FP64. The result
 leaves the array with the latency of the block unit table above.
 
-On kill_i the issue stages drop their jobs, the group buffers are emptied and no new product is
-accepted. Products already in the units finish and their results are presented, so the unit that
-receives them must drain them.
+One cycle after kill_i the issue stages drop their jobs (the next job included), the group buffers are
+emptied and no new product is accepted. Products already in the units finish and their results are
+presented, so the unit that receives them must drain them.
 
 Lane datapath
 -------------
@@ -358,6 +373,10 @@ writes N times more lane vectors to another directory, which the testbench reads
    * - array_spgemm_*
      - group loads, stationary B jobs, accumulator handshake with a hazard stall and random
        backpressure, final C blocks and sticky flags
+   * - array_kill_*, array_reset_*
+     - a kill or a reset at a random cycle of the stream, then the same vectors again. Outputs stay
+       low through reset and the reset stage, and the next command starts in the first cycle after
+       it
 
 The array tests instantiate irz_block_array with two units, because every lane is a separate piece
 of the Verilator model and four units more than double its build time. Jobs of model units 2 and 3

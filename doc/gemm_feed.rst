@@ -68,7 +68,11 @@ links".
      - out
      - window start and finish to the accumulator (irz_gemm_wctl_t)
 
-The opcode, type, m, n and ``a_values`` of ``cmd_i`` are registered at ``cmd_start_i``.
+``rst_ni`` passes through the unit's own reset stage (irz_rst_stage, UnitResetStages flops), so the
+feed leaves reset on the same edge as every other unit. ``cmd_start_i``, ``cmd_i`` and ``kill_i`` pass
+through a boundary register (irz_cmd_reg), and the feed acts on a start or a kill one cycle after the
+command processor raises it. The opcode, type, m, n and ``a_values`` are loaded from that register at
+the registered start. No output of the feed depends on an input in the same cycle.
 
 A window buffer
 ---------------
@@ -173,8 +177,9 @@ of the next window follows in the cycle after the finish is accepted.
 Kill
 ----
 
-``kill_i`` and ``cmd_start_i`` clear every valid flop, queue and half state. Every valid and ready
-output is low while ``kill_i`` or ``cmd_start_i`` is high. Outstanding A bursts are discarded by the read
+The registered kill and start clear every valid flop, queue and half state. Every valid and ready
+output is low in the cycle after ``cmd_start_i`` and from the cycle after ``kill_i`` rises until the
+cycle after it falls. Outstanding A bursts are discarded by the read
 engine. ``idle_o`` is high when no queue, hold register, burst or armed half remains.
 
 Storage
@@ -261,7 +266,7 @@ the dispatcher (128 blocks, 64 for FP64, at IrzTestCfg).
    * - feed_banded_fp32_rate
      - IrzDefaultCfg, FP32, 256 block rows with blocks at abs(i - k) <= 4, 32-row windows, no
        stalls, 300 cycles of latency with up to 100 of jitter
-     - 20,436 products in 5,734 cycles, units 89.1% busy from the command start and 96.3% from the
+     - 20,436 products in 5,713 cycles, units 89.4% busy from the command start and 96.6% from the
        first to the last product (the test requires at least 70%). The first job of a window is
        taken 6 cycles after its start on average.
 

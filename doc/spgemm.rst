@@ -205,7 +205,16 @@ beats go ahead of value beats on the WrOutAsm channel.
 
 The command ends in the assembler once all mb rows have closed and every beat has been accepted by
 the write engine. count_o and cap_overflow_o hold the command's figures until the next command
-starts. The assembler asserts that rows close in order, that column indices increase within a row,
+starts. Both are flops. cap_overflow_o is set by the first block taken when no room is left below cap,
+and the room left is a flag of its own, so no 64-bit compare with cap lies on the record handshake.
+
+Like every unit, the assembler takes rst_ni through its own reset stage (irz_rst_stage) and
+cmd_start_i, cmd_i and kill_i through a boundary register (irz_cmd_reg), so it acts on a start or a
+kill one cycle after the command processor raises it. wr_valid_o and cblk_ready_o are gated by that
+registered kill. The only path from an input to an output in the same cycle is cblk_i to
+cblk_ready_o, because a record needs room only in the packers and the value queue it will use.
+
+The assembler asserts that rows close in order, that column indices increase within a row,
 that row pointers never decrease and that no index or value is written at or beyond cap.
 
 Kill
