@@ -67,7 +67,7 @@ module irz_block_issue (
   assign take = job_valid_i & ~next_valid_q;
   assign current_free = ~job_valid_q | finishing;
   assign load_next = current_free & next_valid_q;
-  assign load_input = current_free & ~next_valid_q & take;
+  assign load_input = current_free & take;
   assign load_job = next_valid_q ? next_q : job_i;
 
   assign prod_o.a = slot_a_i;
