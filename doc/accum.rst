@@ -174,7 +174,8 @@ Windows
 
 A window start (``wctl_i.finish`` clear) is accepted when its half is not open, which is after the
 previous window of that half has drained. ``wctl_ready_o`` is low in the cycle of the registered
-start or kill, because the halves are cleared in that cycle and a window taken then would be lost. A finish is accepted at once and records the product count.
+start or kill, because the halves are cleared in that cycle and a window taken then would be lost. A
+finish is accepted at once and records the product count.
 Results are counted per half by the half bit of their tag, and the half drains once the count equals
 the product count of the finish. A window with no products drains as soon as its finish arrives.
 Drains run one at a time in window order. Windows must alternate halves starting with half 0 at every

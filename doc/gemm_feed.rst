@@ -179,8 +179,8 @@ Kill
 
 The registered kill and start clear every valid flop, queue and half state. Every valid and ready
 output is low in the cycle after ``cmd_start_i`` and from the cycle after ``kill_i`` rises until the
-cycle after it falls. Outstanding A bursts are discarded by the read
-engine. ``idle_o`` is high when no queue, hold register, burst or armed half remains.
+cycle after it falls. Outstanding A bursts are discarded by the read engine. ``idle_o`` is high when no
+queue, hold register, burst or armed half remains.
 
 Storage
 -------
