@@ -15,7 +15,8 @@ burst of up to 4 beats. A line can hold blocks of several B rows, and a long B r
    * - Module
      - Contents
    * - ``irz_bcache``
-     - command fields, k-group input stages, lookahead queue and keys, line walk, queues to delivery
+     - reset stage, command boundary register, command fields, k-group input stages, bcol stage,
+       lookahead queue and keys, line walk, queues to delivery
    * - ``irz_bcache_tags``
      - directory (valid, filled, tag, key, pin count, recency), tag check, next-use victim choice
    * - ``irz_bcache_fill``
@@ -61,8 +62,22 @@ Ports
      - out, in, out
      - B blocks (``irz_gemm_bblk_t``: b, col, kmask, last)
 
-While ``rst_ni`` is low every valid and ready output is low. During a kill the cache takes and drops
-whatever is offered on kgrp, bcol and the fill response channels.
+While ``rst_ni`` is low, and until the cache leaves reset two edges after it rises, every valid and
+ready output is low.
+
+Reset and the command inputs are registered at the boundary of the cache. ``rst_ni`` passes a reset
+stage of ``UnitResetStages`` (2) flops (``irz_rst_stage``), which asserts at once and releases two
+rising edges after ``rst_ni`` rises, and every flop of the cache is reset by the staged reset.
+``cmd_start_i``, ``cmd_i`` and ``kill_i`` pass a boundary register (``irz_cmd_reg``), and all logic
+inside uses its outputs. The cache therefore acts on a start or a kill one cycle after the command
+processor raises it, in the same cycle as every other unit. The bcol stream enters through a
+full-rate registered valid/ready stage (``irz_meta_skid``), so ``bcol_valid_i`` reaches neither
+``fill_rd_rsp_ready_o`` nor ``bcol_ready_o``. The one combinational path from an input to an output
+runs from ``fill_rd_rsp_valid_i`` to ``fill_rd_rsp_ready_o`` of the same channel.
+
+During a kill the cache takes and drops whatever is offered on kgrp, bcol and the fill response
+channels. Nothing is taken on kgrp or bcol in the cycle after ``cmd_start_i``, while the start clears
+the cache.
 
 Structure
 ---------
@@ -195,10 +210,11 @@ record, in the same order.
 Kill and command start
 ----------------------
 
-``cmd_start_i`` and ``kill_i`` clear the directory valid, filled and pin flops, empty every queue and
-pipeline stage and reset the channel beat counters. No RAM is swept. While ``kill_i`` is high no fill
-request is offered, and fill beats are accepted and dropped. The read engine discards the bursts still
-outstanding, so ``idle_o`` is high from the cycle after the kill begins.
+A start or a kill, one cycle after it arrives at the boundary register, clears the directory valid,
+filled and pin flops, empties every queue and pipeline stage, including the bcol stage, and resets the
+channel beat counters. No RAM is swept. While the registered kill is high no fill request is offered,
+and fill beats are accepted and dropped. The read engine discards the bursts still outstanding, so
+``idle_o`` is high from the second cycle after ``kill_i`` rises.
 
 Throughput
 ----------
@@ -293,7 +309,7 @@ The fill count must be at most 10% above the next-use reference and below the LR
 Results
 -------
 
-All 21 tests of ``dv/unit/bcache/tests.txt`` pass. The measured figures are below.
+All 22 tests of ``dv/unit/bcache/tests.txt`` pass. The measured figures are below.
 
 .. list-table::
    :header-rows: 1
@@ -301,7 +317,7 @@ All 21 tests of ``dv/unit/bcache/tests.txt`` pass. The measured figures are belo
    * - Test
      - Measured
    * - ``bc_rate_fp32``
-     - 0.974 blocks per cycle (22,724 blocks in 23,342 cycles, 44 fills)
+     - 0.972 blocks per cycle (22,724 blocks in 23,387 cycles, 44 fills)
    * - ``bc_rate_fp32_default_cfg``
      - 1.000 blocks per cycle (25,695 blocks in 25,694 cycles, 147 fills)
    * - ``bc_cyclic_rows``
@@ -309,7 +325,7 @@ All 21 tests of ``dv/unit/bcache/tests.txt`` pass. The measured figures are belo
    * - ``bc_cyclic_default_cfg``
      - 1,408 fills, next-use reference 1,408, LRU reference 3,456, in 3,456 line checks
    * - ``bc_one_set_pinned``
-     - 21,653 cycles with every way of the set pinned, all 343 blocks correct
+     - 22,332 cycles with every way of the set pinned, all 343 blocks correct
 
 The rate is counted from the 401st delivered block to the last, with ``bblk_ready_i`` always high.
 All 619 lost cycles at ``IrzTestCfg`` are delivery waiting for fills. At that size the check may lead

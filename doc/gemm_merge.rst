@@ -57,6 +57,12 @@ Ports
 
 Fields of ``cmd_i`` that are used: ``desc.opcode`` (no aload for SYMBOLIC), ``desc.dtype`` (panel
 width, FP32 for SYMBOLIC as broadcast by the command processor), ``desc.k`` (kmask), ``desc.b_colidx``, ``desc.b_nnz`` (assertion only) and ``nb``.
+The opcode and type are decoded, and k - 1 is split into the last k-block and the last element in it,
+into registers at ``cmd_start_i``. A kmask is then all ones below the last k-block and cut only in it.
+
+The merge is a part of the metadata fetcher and has no boundary register of its own. Its reset, start,
+command and kill come from the fetcher's reset stage and boundary register (see the metadata fetcher
+ports in the SpMV document).
 
 Merge buffer
 ------------

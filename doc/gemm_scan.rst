@@ -47,7 +47,11 @@ Structure
      - window former
 
 irz_meta_fetch routes RdMetaRow and RdMetaIdx to the SpMV units or to the scan by the opcode of the
-command, latched at the command start. The SpMV units are reused unchanged.
+command, latched at the command start. The SpMV units are reused unchanged. The scan and the merge
+take their reset, start, command and kill from the fetcher's reset stage and boundary register, so
+they act on a start or a kill one cycle after the command processor raises it. Values that the scan
+derives from the command (mb - 1, kb - 1, nb - 1, the accumulator half and the A block limit) are
+registered at the start.
 
 Sizes
 -----
@@ -218,8 +222,8 @@ Errors, kill and idle
 The unit that finds an error stops and waits for the kill. A read error stops the reader that meets
 it, and the read engine reports it. On kill every queue and valid flop is flushed and the readers take
 and drop any response still offered. idle_o is high when no command is running and every queue, stage
-and read is empty. irz_meta_fetch reports idle when the SpMV units, the scan and the merge are all
-idle, and merges the error events of all four.
+and read is empty. irz_meta_fetch reports idle when the SpMV units, their index stages, the scan and
+the merge are all idle, and merges the error events of all four.
 
 Throughput
 ----------

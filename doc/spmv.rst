@@ -17,7 +17,10 @@ Structure
    * - Module
      - Contents
    * - irz_meta_fetch
-     - top of the fetcher, error merge and idle
+     - top of the fetcher, reset stage, command boundary register, index request and beat stages,
+       error merge and idle
+   * - irz_meta_skid
+     - registered valid/ready stage with flush, also used by the B cache
    * - irz_meta_rowptr
      - row pointer stream (RdMetaRow), checks and row records
    * - irz_meta_colidx
@@ -276,9 +279,9 @@ read responses that arrive while it is high are dropped. Neither unit waits for 
 because the read engine discards their data. Both report idle in the cycle after the kill. The block
 array must drop its own products in flight on the same kill.
 
-``idle_o`` is high when the unit holds no work. The fetcher is busy from the cycle after the start
-until the last row pointer is checked and its record accepted, and again while an index request is
-outstanding. The path is busy from the cycle after the start until the last y beat has been handed to
+``idle_o`` is high when the unit holds no work. The fetcher is busy from the second cycle after
+``cmd_start_i`` until the last row pointer is checked and its record accepted, and again while an index
+request is outstanding. The path is busy from the cycle after the start until the last y beat has been handed to
 the write engine.
 
 Ports
@@ -337,11 +340,21 @@ irz_meta_fetch
    * - spmv_idx_req_valid_i, spmv_idx_req_ready_o, spmv_idx_req_i
      - in, out, in
      - irz_spmv_idx_req_t
-     - index requests of the contexts, passed to RdMetaIdx in the same cycle
+     - index requests of the contexts, registered and then passed to RdMetaIdx
    * - spmv_idx_valid_o, spmv_idx_ready_i, spmv_idx_o
      - out, in, out
      - irz_spmv_idx_beat_t
-     - checked index beats with the owning context and the valid positions
+     - checked index beats with the owning context and the valid positions, from a register
+
+``rst_ni`` passes a reset stage of ``UnitResetStages`` (2) flops (irz_rst_stage), which asserts at
+once and releases two rising edges after ``rst_ni`` rises. Every flop of the fetcher, the row scan
+and the k-merge included, is reset by the staged reset. ``cmd_start_i``, ``cmd_i`` and ``kill_i``
+pass a boundary register (irz_cmd_reg), and all logic inside uses its outputs, so the fetcher acts
+on a start or a kill one cycle after the command processor raises it and reports idle from the
+second cycle after ``kill_i`` rises. The index requests and the index beats each pass a full-rate
+registered stage (irz_meta_skid) that a start or kill empties, because the contexts sit on one side
+and the read engine on the other. No request is taken in the cycle after ``cmd_start_i``. No output
+depends combinationally on an input port.
 
 irz_spmv_path
 ~~~~~~~~~~~~~

@@ -4,9 +4,7 @@ module irz_bcache #(
     input  logic                          clk_i,
     input  logic                          rst_ni,
     input  logic                          cmd_start_i,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  irz_pkg::irz_cmd_t             cmd_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                          kill_i,
     output logic                          idle_o,
     input  logic                          kgrp_valid_i,
@@ -41,6 +39,12 @@ module irz_bcache #(
   localparam int unsigned BeatLsb = $clog2(BeatBytes);
   localparam logic [BeatIdxW-1:0] LastBeat = '1;
 
+  logic                                       rst_n;
+  logic                                       start;
+  /* verilator lint_off UNUSEDSIGNAL */
+  irz_cmd_t                                   cmd;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                       kill;
   logic                                       clear;
   logic                                       active_q;
   irz_dtype_e                                 cmd_dtype;
@@ -74,7 +78,7 @@ module irz_bcache #(
   irz_bcache_ahead_t                          ahead_in;
 
   // lookahead
-  logic              [              KeyW-1:0] keys_q             [Ahead];
+  logic              [              KeyW-1:0] keys_q          [Ahead];
   logic              [             Ahead-1:0] key_valid_q;
   logic              [            AheadW-1:0] key_head_q;
   logic              [            AheadW-1:0] key_tail_q;
@@ -121,27 +125,48 @@ module irz_bcache #(
   logic                                       unpin_valid;
   logic              [             SlotW-1:0] unpin_slot;
   logic              [                   3:0] done_valid;
-  logic              [             SlotW-1:0] done_slot          [    4];
+  logic              [             SlotW-1:0] done_slot       [    4];
   logic              [   Cfg.BcacheLines-1:0] filled;
   logic              [                   3:0] wr_valid;
   logic              [                   3:0] wr_grant;
-  logic              [             SlotW-1:0] wr_slot            [    4];
-  logic              [                   1:0] wr_beat            [    4];
-  logic              [          AxiDataW-1:0] wr_data            [    4];
+  logic              [             SlotW-1:0] wr_slot         [    4];
+  logic              [                   1:0] wr_beat         [    4];
+  logic              [          AxiDataW-1:0] wr_data         [    4];
   logic                                       rd_valid;
   logic              [             SlotW-1:0] rd_slot;
   logic              [                   1:0] rd_beat;
   logic              [          AxiDataW-1:0] rd_data;
-  logic                                       deliver_bcol_ready;
+  logic                                       bcol_in_ready;
+  logic                                       bcol_valid;
+  logic                                       bcol_ready;
+  irz_gemm_bcol_t                             bcol;
   logic                                       tags_busy;
   logic                                       fill_busy;
   logic                                       deliver_busy;
 
-  assign clear = cmd_start_i || kill_i;
+  // reset stage and command boundary
+  irz_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  irz_cmd_reg u_cmd_reg (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .cmd_start_i(cmd_start_i),
+      .cmd_i      (cmd_i),
+      .kill_i     (kill_i),
+      .cmd_start_o(start),
+      .cmd_o      (cmd),
+      .kill_o     (kill)
+  );
+
+  assign clear = start || kill;
 
   // no input is taken while in reset, including a kill held through it
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       active_q <= 1'b0;
     end else begin
       active_q <= 1'b1;
@@ -149,19 +174,19 @@ module irz_bcache #(
   end
 
   // command fields, held until the next start
-  assign cmd_dtype = irz_dtype_e'(cmd_i.desc.dtype);
+  assign cmd_dtype = irz_dtype_e'(cmd.desc.dtype);
   assign cmd_shift = elem_shift_in(cmd_dtype);
-  assign array_last = OffsetW'(cmd_i.desc.b_values[LineLsb-1:0]) +
-      (OffsetW'(cmd_i.desc.b_nnz[BlkIdxW-1:0]) << (4 + cmd_shift)) - OffsetW'(1);
+  assign array_last = OffsetW'(cmd.desc.b_values[LineLsb-1:0]) +
+      (OffsetW'(cmd.desc.b_nnz[BlkIdxW-1:0]) << (4 + cmd_shift)) - OffsetW'(1);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       symbolic_q <= 1'b0;
       fp64_q <= 1'b0;
       blk_shift_q <= '0;
       unit_shift_q <= '0;
-    end else if (cmd_start_i) begin
-      symbolic_q <= (cmd_i.desc.opcode == OpSymbolic);
+    end else if (start) begin
+      symbolic_q <= (cmd.desc.opcode == OpSymbolic);
       fp64_q <= (cmd_dtype == TypeFp64);
       blk_shift_q <= cmd_shift[1:0];
       unit_shift_q <= (cmd_dtype == TypeFp64) ? 2'd2 : cmd_shift[1:0];
@@ -169,9 +194,9 @@ module irz_bcache #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (cmd_start_i) begin
-      base_low_q  <= cmd_i.desc.b_values[LineLsb-1:0];
-      base_line_q <= cmd_i.desc.b_values[AxiAddrW-1:LineLsb];
+    if (start) begin
+      base_low_q  <= cmd.desc.b_values[LineLsb-1:0];
+      base_line_q <= cmd.desc.b_values[AxiAddrW-1:LineLsb];
       end_rel_q   <= array_last[OffsetW-1:LineLsb];
       end_beat_q  <= array_last[LineLsb-1:BeatLsb];
     end
@@ -179,10 +204,10 @@ module irz_bcache #(
 
   // input stages, block offset then line range
   assign in1_move = in1_valid_q && (!in2_valid_q || in2_move);
-  assign kgrp_ready_o = active_q && (kill_i || !in1_valid_q || in1_move);
+  assign kgrp_ready_o = active_q && (kill || (!start && (!in1_valid_q || in1_move)));
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       in1_valid_q <= 1'b0;
       in2_valid_q <= 1'b0;
     end else if (clear) begin
@@ -228,7 +253,7 @@ module irz_bcache #(
       .Depth(Ahead)
   ) u_ahead (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (rst_n),
       .flush_i    (clear),
       .in_valid_i (in2_move),
       .in_ready_o (ahead_in_ready),
@@ -239,8 +264,8 @@ module irz_bcache #(
       .count_o    (ahead_count)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       key_valid_q <= '0;
       key_head_q  <= '0;
       key_tail_q  <= '0;
@@ -286,8 +311,8 @@ module irz_bcache #(
   assign load = ahead_valid && dgrp_in_ready && (!cur_valid_q || cur_done) && !clear;
   assign key_pop = cur_done || (load && symbolic_q);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       cur_valid_q <= 1'b0;
     end else if (clear) begin
       cur_valid_q <= 1'b0;
@@ -314,7 +339,7 @@ module irz_bcache #(
       .Cfg(Cfg)
   ) u_tags (
       .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
+      .rst_ni           (rst_n),
       .clear_i          (clear),
       .look_valid_i     (cur_valid_q),
       .look_ready_o     (look_ready),
@@ -345,7 +370,7 @@ module irz_bcache #(
       .Depth(PinDepth)
   ) u_dgrp (
       .clk_i(clk_i),
-      .rst_ni(rst_ni),
+      .rst_ni(rst_n),
       .flush_i(clear),
       .in_valid_i(load),
       .in_ready_o(dgrp_in_ready),
@@ -363,7 +388,7 @@ module irz_bcache #(
       .Depth(PinDepth)
   ) u_pins (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (rst_n),
       .flush_i    (clear),
       .in_valid_i (pin_push),
       .in_ready_o (pin_in_ready),
@@ -378,9 +403,9 @@ module irz_bcache #(
       .Cfg(Cfg)
   ) u_fill (
       .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
+      .rst_ni          (rst_n),
       .clear_i         (clear),
-      .kill_i          (kill_i),
+      .kill_i          (kill),
       .req_valid_i     (fill_valid),
       .req_ready_o     (fill_ready),
       .req_slot_i      (fill_slot),
@@ -407,7 +432,7 @@ module irz_bcache #(
       .Cfg(Cfg)
   ) u_data (
       .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
+      .rst_ni    (rst_n),
       .rd_valid_i(rd_valid),
       .rd_slot_i (rd_slot),
       .rd_beat_i (rd_beat),
@@ -419,11 +444,26 @@ module irz_bcache #(
       .wr_data_i (wr_data)
   );
 
+  // the column stream is registered, so the fetcher's valid never reaches the fill responses
+  irz_meta_skid #(
+      .T(irz_gemm_bcol_t)
+  ) u_bcol_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .flush_i    (clear),
+      .in_valid_i (bcol_valid_i && bcol_ready_o),
+      .in_ready_o (bcol_in_ready),
+      .in_data_i  (bcol_i),
+      .out_valid_o(bcol_valid),
+      .out_ready_i(bcol_ready),
+      .out_data_o (bcol)
+  );
+
   irz_bcache_deliver #(
       .Cfg(Cfg)
   ) u_deliver (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_ni       (rst_n),
       .clear_i      (clear),
       .symbolic_i   (symbolic_q),
       .fp64_i       (fp64_q),
@@ -435,9 +475,9 @@ module irz_bcache #(
       .pin_ready_o  (pin_ready),
       .pin_slot_i   (pin_slot),
       .filled_i     (filled),
-      .bcol_valid_i (bcol_valid_i),
-      .bcol_ready_o (deliver_bcol_ready),
-      .bcol_i       (bcol_i),
+      .bcol_valid_i (bcol_valid),
+      .bcol_ready_o (bcol_ready),
+      .bcol_i       (bcol),
       .rd_valid_o   (rd_valid),
       .rd_slot_o    (rd_slot),
       .rd_beat_o    (rd_beat),
@@ -450,17 +490,17 @@ module irz_bcache #(
       .busy_o       (deliver_busy)
   );
 
-  // input taken during a kill is dropped
-  assign bcol_ready_o = active_q && (deliver_bcol_ready || kill_i);
+  // input taken during a kill is dropped, and none is taken in the cycle of the start
+  assign bcol_ready_o = active_q && (kill || (!start && bcol_in_ready));
   assign fill_rd_rsp_ready_o = active_q ? fill_rsp_ready : 4'b0000;
 
   assign idle_o = !in1_valid_q && !in2_valid_q && (key_count_q == '0) && !cur_valid_q &&
       !tags_busy && (dgrp_count == '0) && (pin_count == '0) && !fill_busy && !deliver_busy &&
-      (ahead_count == '0);
+      (ahead_count == '0) && !bcol_valid && bcol_in_ready;
 
 `ifndef SYNTHESIS
   property p_kgrp_hold;
-    @(posedge clk_i) disable iff (!rst_ni || kill_i)
+    @(posedge clk_i) disable iff (!rst_n || kill_i || kill)
     kgrp_valid_i && !kgrp_ready_o |=> kgrp_valid_i && $stable(
         kgrp_i
     );
@@ -468,7 +508,7 @@ module irz_bcache #(
   assume property (p_kgrp_hold);
 
   property p_bcol_hold;
-    @(posedge clk_i) disable iff (!rst_ni || kill_i)
+    @(posedge clk_i) disable iff (!rst_n || kill_i || kill)
     bcol_valid_i && !bcol_ready_o |=> bcol_valid_i && $stable(
         bcol_i
     );
@@ -476,17 +516,17 @@ module irz_bcache #(
   assume property (p_bcol_hold);
 
   property p_kgrp_nonempty;
-    @(posedge clk_i) disable iff (!rst_ni || kill_i) kgrp_valid_i |-> kgrp_i.b_count != '0;
+    @(posedge clk_i) disable iff (!rst_n || kill_i || kill) kgrp_valid_i |-> kgrp_i.b_count != '0;
   endproperty
   assume property (p_kgrp_nonempty);
 
   property p_keys_cover_queue;
-    @(posedge clk_i) disable iff (!rst_ni) AheadCountW'(ahead_count) <= key_count_q;
+    @(posedge clk_i) disable iff (!rst_n) AheadCountW'(ahead_count) <= key_count_q;
   endproperty
   assert property (p_keys_cover_queue);
 
   property p_bblk_hold;
-    @(posedge clk_i) disable iff (!rst_ni || kill_i)
+    @(posedge clk_i) disable iff (!rst_n || kill)
     bblk_valid_o && !bblk_ready_i |=> bblk_valid_o && $stable(
         bblk_o
     );
@@ -494,7 +534,7 @@ module irz_bcache #(
   assert property (p_bblk_hold);
 
   property p_idle_quiet;
-    @(posedge clk_i) disable iff (!rst_ni) idle_o |-> (fill_rd_req_valid_o == '0) && !bblk_valid_o;
+    @(posedge clk_i) disable iff (!rst_n) idle_o |-> (fill_rd_req_valid_o == '0) && !bblk_valid_o;
   endproperty
   assert property (p_idle_quiet);
 
@@ -515,8 +555,8 @@ module irz_bcache #(
 
   assign pin_pop = pin_valid && pin_ready;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       fill_open_q <= '0;
       pin_head_q  <= '0;
       pin_tail_q  <= '0;
@@ -577,17 +617,17 @@ module irz_bcache #(
   // a victim never has a fill outstanding, every pin is one pin queue entry, and a delivery reads
   // the line its check was made for
   property p_victim_not_filling;
-    @(posedge clk_i) disable iff (!rst_ni || clear) fill_valid != '0 |-> !fill_open_q[fill_slot];
+    @(posedge clk_i) disable iff (!rst_n || clear) fill_valid != '0 |-> !fill_open_q[fill_slot];
   endproperty
   assert property (p_victim_not_filling);
 
   property p_pins_match_queue;
-    @(posedge clk_i) disable iff (!rst_ni || clear) &pins_match;
+    @(posedge clk_i) disable iff (!rst_n || clear) &pins_match;
   endproperty
   assert property (p_pins_match_queue);
 
   property p_delivery_line;
-    @(posedge clk_i) disable iff (!rst_ni || clear)
+    @(posedge clk_i) disable iff (!rst_n || clear)
     pin_pop |-> slot_line_q[pin_slot] == pin_line_q[pin_head_q];
   endproperty
   assert property (p_delivery_line);

@@ -46,6 +46,11 @@ module irz_gemm_merge #(
   localparam int unsigned ColEndW = BlkDimW + 1;
 
   logic                                                       flush;
+  logic                                                       fp64_q;
+  logic                                                       symbolic_q;
+  logic           [          31:0]                            k_last_elem;
+  logic           [   BlkDimW-1:0]                            k_last_q;
+  logic           [           1:0]                            k_tail_q;
 
   logic                                                       wr_valid;
   logic           [  BufAddrW-1:0]                            wr_addr;
@@ -93,6 +98,24 @@ module irz_gemm_merge #(
   logic                                                       walk_idle;
 
   assign flush = kill_i || cmd_start_i;
+
+  // command decode and the last k element, taken at the start. The descriptor check rejects k = 0,
+  // so k - 1 never wraps.
+  assign k_last_elem = cmd_i.desc.k - 32'd1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fp64_q <= 1'b0;
+      symbolic_q <= 1'b0;
+      k_last_q <= '0;
+      k_tail_q <= '0;
+    end else if (cmd_start_i) begin
+      fp64_q <= (cmd_i.desc.dtype == TypeFp64);
+      symbolic_q <= (cmd_i.desc.opcode == OpSymbolic);
+      k_last_q <= k_last_elem[BlkDimW+1:2];
+      k_tail_q <= k_last_elem[1:0];
+    end
+  end
 
   irz_gemm_merge_load u_load (
       .clk_i        (clk_i),
@@ -156,9 +179,10 @@ module irz_gemm_merge #(
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .flush_i             (flush),
-      .dim_k_i             (cmd_i.desc.k),
-      .fp64_i              (cmd_i.desc.dtype == TypeFp64),
-      .symbolic_i          (cmd_i.desc.opcode == OpSymbolic),
+      .k_last_i            (k_last_q),
+      .k_tail_i            (k_tail_q),
+      .fp64_i              (fp64_q),
+      .symbolic_i          (symbolic_q),
       .grp_valid_i         (grp_valid),
       .grp_ready_o         (grp_ready),
       .grp_i               (grp),

@@ -5,7 +5,8 @@ module irz_gemm_merge_out #(
     input  logic                                            clk_i,
     input  logic                                            rst_ni,
     input  logic                                            flush_i,
-    input  logic                     [                31:0] dim_k_i,
+    input  logic                     [irz_pkg::BlkDimW-1:0] k_last_i,
+    input  logic                     [                 1:0] k_tail_i,
     input  logic                                            fp64_i,
     input  logic                                            symbolic_i,
     input  logic                                            grp_valid_i,
@@ -84,7 +85,6 @@ module irz_gemm_merge_out #(
   logic            [             BlkDimW-1:0] in_col_base_q;
   logic            [             ColEndW-1:0] in_col_end_q;
   logic            [             ColEndW-1:0] panel_width;
-  logic signed     [                    32:0] k_left;
   logic                                       panel_member;
   hold_t                                      hold_in;
   range_t                                     range_in;
@@ -147,9 +147,7 @@ module irz_gemm_merge_out #(
     end
   end
 
-  // kmask from the k dimension
-  assign k_left = $signed({1'b0, dim_k_i}) - $signed({1'b0, grp_i.k, 2'b00});
-
+  // kmask from the k dimension, only the last k-block is cut
   always_comb begin
     hold_in = '0;
     hold_in.body.rec = grp_i;
@@ -157,7 +155,8 @@ module irz_gemm_merge_out #(
     hold_in.body.last = grp_last_i;
     hold_in.body.panel = in_panel_q;
     for (int kk = 0; kk < 4; kk++) begin
-      hold_in.body.kmask[kk] = (k_left > 33'(kk));
+      hold_in.body.kmask[kk] = (grp_i.k < k_last_i) ||
+          ((grp_i.k == k_last_i) && (2'(kk) <= k_tail_i));
     end
   end
 

@@ -34,6 +34,8 @@ module irz_gemm_scan_bfetch (
   } kind_e;
 
   logic                                  flush;
+  col_t                                  kb_last_q;
+  col_t                                  nb_last_q;
   logic                                  halted_q;
   logic                                  err_valid_q;
   irz_err_t                              err_q;
@@ -78,6 +80,17 @@ module irz_gemm_scan_bfetch (
 
   assign flush = kill_i || start_i;
 
+  // last block row and column of B
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kb_last_q <= '0;
+      nb_last_q <= '0;
+    end else if (start_i) begin
+      kb_last_q <= cmd_i.kb - 1'b1;
+      nb_last_q <= cmd_i.nb - 1'b1;
+    end
+  end
+
   irz_gemm_scan_bfetch_rowptr u_rowptr (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -85,7 +98,7 @@ module irz_gemm_scan_bfetch (
       .halted_i    (halted_q),
       .b_rowptr_i  (cmd_i.desc.b_rowptr),
       .b_nnz_i     (cmd_i.desc.b_nnz),
-      .kb_i        (cmd_i.kb),
+      .kb_last_i   (kb_last_q),
       .miss_valid_i(miss_valid_i),
       .miss_ready_o(miss_ready_o),
       .miss_k_i    (miss_k_i),
@@ -126,7 +139,7 @@ module irz_gemm_scan_bfetch (
       .rst_ni      (rst_ni),
       .flush_i     (flush),
       .halted_i    (halted_q),
-      .nb_i        (cmd_i.nb),
+      .nb_last_i   (nb_last_q),
       .ctag_valid_i(ctag_push),
       .ctag_ready_o(ctag_ready),
       .ctag_i      (ctag_in),

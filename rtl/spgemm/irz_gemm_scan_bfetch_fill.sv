@@ -3,7 +3,7 @@ module irz_gemm_scan_bfetch_fill (
     input  logic                     rst_ni,
     input  logic                     flush_i,
     input  logic                     halted_i,
-    input  irz_gemm_scan_pkg::col_t  nb_i,
+    input  irz_gemm_scan_pkg::col_t  nb_last_i,
     input  logic                     ctag_valid_i,
     output logic                     ctag_ready_o,
     input  irz_gemm_scan_pkg::ctag_t ctag_i,
@@ -64,8 +64,8 @@ module irz_gemm_scan_bfetch_fill (
   // first and last index, clamped into the block columns of B
   assign ch_eval = ch_active_q && (ch_need_q == '0) && !halted_i;
   assign ctag_pop = ctag_valid && !ch_active_q;
-  assign f_first = (f_first_raw_q >= 32'(nb_i)) ? col_t'(nb_i - 1'b1) : col_t'(f_first_raw_q);
-  assign f_last = (f_last_raw_q >= 32'(nb_i)) ? col_t'(nb_i - 1'b1) : col_t'(f_last_raw_q);
+  assign f_first = (f_first_raw_q > 32'(nb_last_i)) ? nb_last_i : col_t'(f_first_raw_q);
+  assign f_last = (f_last_raw_q > 32'(nb_last_i)) ? nb_last_i : col_t'(f_last_raw_q);
 
   irz_fifo_ram #(
       .T    (brow_t),

@@ -5,7 +5,7 @@ module irz_gemm_scan_bfetch_rowptr (
     input  logic                                 halted_i,
     input  irz_pkg::axi_addr_t                   b_rowptr_i,
     input  logic                          [63:0] b_nnz_i,
-    input  irz_gemm_scan_pkg::col_t              kb_i,
+    input  irz_gemm_scan_pkg::col_t              kb_last_i,
     input  logic                                 miss_valid_i,
     output logic                                 miss_ready_o,
     input  irz_gemm_scan_pkg::col_t              miss_k_i,
@@ -116,7 +116,7 @@ module irz_gemm_scan_bfetch_rowptr (
   assign rrec_pop = rrec_valid && !rh_active_q;
   assign rh_pos = rh_q.addr[3+:EntryPosW];
   assign e_bad_first = (e_k_q == '0) && (e_entry_q != '0);
-  assign e_bad_last = (e_k_q == kb_i - 1'b1) && (e_next_q != b_nnz_i);
+  assign e_bad_last = (e_k_q == kb_last_i) && (e_next_q != b_nnz_i);
   assign e_bad_order = e_next_q < e_entry_q;
   assign e_bad_nnz = e_next_q > b_nnz_i;
   assign e_bad = e_bad_first || e_bad_last || e_bad_order || e_bad_nnz;

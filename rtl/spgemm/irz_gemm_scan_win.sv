@@ -45,6 +45,7 @@ module irz_gemm_scan_win #(
   logic      [ WinRowsW-1:0] cand_rows_q;
   logic      [    BlkIdxW:0] cand_count_q;
 
+  logic      [  BlkDimW-1:0] last_row_q;
   logic                      row_last;
   logic                      row_panel;
   logic      [  WinLogW-1:0] cand_wlog;
@@ -57,8 +58,17 @@ module irz_gemm_scan_win #(
 
   assign sum_ready_o = (state_q == StateTake);
 
+  // last block row of A
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_row_q <= '0;
+    end else if (start_i) begin
+      last_row_q <= cmd_i.mb - 1'b1;
+    end
+  end
+
   // fit of the open window extended by the row
-  assign row_last = (row_q.row == cmd_i.mb - 1'b1);
+  assign row_last = (row_q.row == last_row_q);
   assign row_panel = row_q.has_ext && (PanelColW'(row_q.max_col - floor8(
       row_q.min_col
   )) >= panel_cols_i);

@@ -65,53 +65,87 @@ module irz_meta_fetch #(
 
   import irz_pkg::*;
 
-  logic                         spmv_start;
-  logic                         gemm_cmd;
-  logic                         gemm_q;
-  logic                         rowptr_busy;
-  logic                         colidx_busy;
-  logic                         rowptr_err_valid;
-  logic                         colidx_err_valid;
-  irz_err_t                     rowptr_err;
-  irz_err_t                     colidx_err;
+  logic                             rst_n;
+  logic                             start;
+  irz_cmd_t                         cmd;
+  logic                             kill;
+  logic                             flush;
 
-  logic                         spmv_row_req_valid;
-  irz_rd_req_t                  spmv_row_req;
-  logic                         spmv_row_rsp_ready;
-  logic                         spmv_idx_req_valid;
-  irz_rd_req_t                  spmv_idx_req;
-  logic                         spmv_idx_rsp_ready;
-  logic                         scan_row_req_valid;
-  irz_rd_req_t                  scan_row_req;
-  logic                         scan_row_rsp_ready;
-  logic                         scan_idx_req_valid;
-  irz_rd_req_t                  scan_idx_req;
-  logic                         scan_idx_rsp_ready;
+  logic                             spmv_start;
+  logic                             gemm_cmd;
+  logic                             gemm_q;
+  logic                             rowptr_busy;
+  logic                             colidx_busy;
+  logic                             rowptr_err_valid;
+  logic                             colidx_err_valid;
+  irz_err_t                         rowptr_err;
+  irz_err_t                         colidx_err;
 
-  logic                         scan_idle;
-  logic                         scan_err_valid;
-  irz_err_t                     scan_err;
-  logic                         merge_idle;
-  logic                         merge_err_valid;
-  irz_err_t                     merge_err;
-  logic                         plan_valid;
-  logic                         plan_ready;
-  irz_gemm_plan_t               plan;
-  logic                         pass_valid;
-  logic                         pass_ready;
-  logic           [BlkDimW-1:0] pass_base;
+  logic                             spmv_row_req_valid;
+  irz_rd_req_t                      spmv_row_req;
+  logic                             spmv_row_rsp_ready;
+  logic                             spmv_idx_req_valid;
+  irz_rd_req_t                      spmv_idx_req;
+  logic                             spmv_idx_rsp_ready;
+  logic                             idx_req_in_ready;
+  logic                             idx_req_valid;
+  logic                             idx_req_ready;
+  irz_spmv_idx_req_t                idx_req;
+  logic                             idx_beat_valid;
+  logic                             idx_beat_ready;
+  irz_spmv_idx_beat_t               idx_beat;
+  logic                             idx_req_busy;
+  logic                             idx_beat_busy;
+  logic                             scan_row_req_valid;
+  irz_rd_req_t                      scan_row_req;
+  logic                             scan_row_rsp_ready;
+  logic                             scan_idx_req_valid;
+  irz_rd_req_t                      scan_idx_req;
+  logic                             scan_idx_rsp_ready;
+
+  logic                             scan_idle;
+  logic                             scan_err_valid;
+  irz_err_t                         scan_err;
+  logic                             merge_idle;
+  logic                             merge_err_valid;
+  irz_err_t                         merge_err;
+  logic                             plan_valid;
+  logic                             plan_ready;
+  irz_gemm_plan_t                   plan;
+  logic                             pass_valid;
+  logic                             pass_ready;
+  logic               [BlkDimW-1:0] pass_base;
+
+  // reset stage and command boundary
+  irz_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  irz_cmd_reg u_cmd_reg (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .cmd_start_i(cmd_start_i),
+      .cmd_i      (cmd_i),
+      .kill_i     (kill_i),
+      .cmd_start_o(start),
+      .cmd_o      (cmd),
+      .kill_o     (kill)
+  );
+
+  assign flush = kill || start;
 
   // spmm takes its a rows and indices from the spmv row issue
-  assign spmv_start = cmd_start_i &&
-                      ((cmd_i.desc.opcode == OpSpmv) || (cmd_i.desc.opcode == OpSpmm));
-  assign gemm_cmd = (cmd_i.desc.opcode == OpSpgemm) || (cmd_i.desc.opcode == OpSymbolic);
+  assign spmv_start = start && ((cmd.desc.opcode == OpSpmv) || (cmd.desc.opcode == OpSpmm));
+  assign gemm_cmd = (cmd.desc.opcode == OpSpgemm) || (cmd.desc.opcode == OpSymbolic);
 
   // route the a metadata channels by the command latched at its start, when nothing is in flight,
   // and close the b channels outside spgemm and symbolic
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       gemm_q <= 1'b0;
-    end else if (cmd_start_i) begin
+    end else if (start) begin
       gemm_q <= gemm_cmd;
     end
   end
@@ -126,10 +160,10 @@ module irz_meta_fetch #(
   // a row pointers
   irz_meta_rowptr u_rowptr (
       .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
+      .rst_ni        (rst_n),
       .start_i       (spmv_start),
-      .cmd_i         (cmd_i),
-      .kill_i        (kill_i),
+      .cmd_i         (cmd),
+      .kill_i        (kill),
       .busy_o        (rowptr_busy),
       .err_valid_o   (rowptr_err_valid),
       .err_o         (rowptr_err),
@@ -144,41 +178,77 @@ module irz_meta_fetch #(
       .row_o         (spmv_row_o)
   );
 
+  // index requests and beats are registered both ways, because the row contexts sit on one side
+  // and the read engine on the other
+  irz_meta_skid #(
+      .T(irz_spmv_idx_req_t)
+  ) u_idx_req_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .flush_i    (flush),
+      .in_valid_i (spmv_idx_req_valid_i && !start),
+      .in_ready_o (idx_req_in_ready),
+      .in_data_i  (spmv_idx_req_i),
+      .out_valid_o(idx_req_valid),
+      .out_ready_i(idx_req_ready),
+      .out_data_o (idx_req)
+  );
+
   // a column indices for the row contexts
   irz_meta_colidx #(
       .Cfg(Cfg)
   ) u_colidx (
       .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
+      .rst_ni        (rst_n),
       .start_i       (spmv_start),
-      .cmd_i         (cmd_i),
-      .kill_i        (kill_i),
+      .cmd_i         (cmd),
+      .kill_i        (kill),
       .busy_o        (colidx_busy),
       .err_valid_o   (colidx_err_valid),
       .err_o         (colidx_err),
-      .req_valid_i   (spmv_idx_req_valid_i),
-      .req_ready_o   (spmv_idx_req_ready_o),
-      .req_i         (spmv_idx_req_i),
+      .req_valid_i   (idx_req_valid),
+      .req_ready_o   (idx_req_ready),
+      .req_i         (idx_req),
       .rd_req_valid_o(spmv_idx_req_valid),
       .rd_req_ready_i(idx_rd_req_ready_i && !gemm_q),
       .rd_req_o      (spmv_idx_req),
       .rd_rsp_valid_i(idx_rd_rsp_valid_i && !gemm_q),
       .rd_rsp_ready_o(spmv_idx_rsp_ready),
       .rd_rsp_i      (idx_rd_rsp_i),
-      .beat_valid_o  (spmv_idx_valid_o),
-      .beat_ready_i  (spmv_idx_ready_i),
-      .beat_o        (spmv_idx_o)
+      .beat_valid_o  (idx_beat_valid),
+      .beat_ready_i  (idx_beat_ready),
+      .beat_o        (idx_beat)
   );
+
+  irz_meta_skid #(
+      .T(irz_spmv_idx_beat_t)
+  ) u_idx_beat_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .flush_i    (flush),
+      .in_valid_i (idx_beat_valid),
+      .in_ready_o (idx_beat_ready),
+      .in_data_i  (idx_beat),
+      .out_valid_o(spmv_idx_valid_o),
+      .out_ready_i(spmv_idx_ready_i),
+      .out_data_o (spmv_idx_o)
+  );
+
+  // no request is taken in the cycle of the start
+  assign spmv_idx_req_ready_o = idx_req_in_ready && !start;
+
+  assign idx_req_busy = !idx_req_in_ready || idx_req_valid;
+  assign idx_beat_busy = !idx_beat_ready || spmv_idx_valid_o;
 
   // spgemm row scan, b row table and window former
   irz_gemm_scan #(
       .Cfg(Cfg)
   ) u_scan (
       .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .cmd_start_i        (cmd_start_i),
-      .cmd_i              (cmd_i),
-      .kill_i             (kill_i),
+      .rst_ni             (rst_n),
+      .cmd_start_i        (start),
+      .cmd_i              (cmd),
+      .kill_i             (kill),
       .idle_o             (scan_idle),
       .err_valid_o        (scan_err_valid),
       .err_o              (scan_err),
@@ -213,10 +283,10 @@ module irz_meta_fetch #(
       .Cfg(Cfg)
   ) u_merge (
       .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .cmd_start_i         (cmd_start_i),
-      .cmd_i               (cmd_i),
-      .kill_i              (kill_i),
+      .rst_ni              (rst_n),
+      .cmd_start_i         (start),
+      .cmd_i               (cmd),
+      .kill_i              (kill),
       .idle_o              (merge_idle),
       .err_valid_o         (merge_err_valid),
       .err_o               (merge_err),
@@ -259,33 +329,34 @@ module irz_meta_fetch #(
     end
   end
 
-  assign idle_o = !rowptr_busy && !colidx_busy && scan_idle && merge_idle;
+  assign idle_o = !rowptr_busy && !colidx_busy && !idx_req_busy && !idx_beat_busy && scan_idle &&
+      merge_idle;
 
 `ifndef SYNTHESIS
   property p_err_pulse_known;
-    @(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+    @(posedge clk_i) disable iff (!rst_n) !$isunknown(
         err_valid_o
     );
   endproperty
   assert property (p_err_pulse_known);
 
   property p_no_row_when_idle;
-    @(posedge clk_i) disable iff (!rst_ni) spmv_row_valid_o |-> !idle_o;
+    @(posedge clk_i) disable iff (!rst_n) spmv_row_valid_o |-> !idle_o;
   endproperty
   assert property (p_no_row_when_idle);
 
   property p_no_idx_when_idle;
-    @(posedge clk_i) disable iff (!rst_ni) spmv_idx_valid_o |-> !idle_o;
+    @(posedge clk_i) disable iff (!rst_n) spmv_idx_valid_o |-> !idle_o;
   endproperty
   assert property (p_no_idx_when_idle);
 
   property p_no_spmv_traffic_in_gemm;
-    @(posedge clk_i) disable iff (!rst_ni) gemm_q |-> !spmv_row_req_valid && !spmv_idx_req_valid;
+    @(posedge clk_i) disable iff (!rst_n) gemm_q |-> !spmv_row_req_valid && !spmv_idx_req_valid;
   endproperty
   assert property (p_no_spmv_traffic_in_gemm);
 
   property p_no_gemm_traffic_in_spmv;
-    @(posedge clk_i) disable iff (!rst_ni) !gemm_q |-> !scan_row_req_valid && !scan_idx_req_valid;
+    @(posedge clk_i) disable iff (!rst_n) !gemm_q |-> !scan_row_req_valid && !scan_idx_req_valid;
   endproperty
   assert property (p_no_gemm_traffic_in_spmv);
 `endif

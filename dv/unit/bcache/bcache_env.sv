@@ -408,6 +408,8 @@ module bcache_env #(
     int unsigned rows;
     int unsigned max_len;
     axi_addr_t base;
+    rst_n = 1'b1;
+    #1;
     rst_n = 1'b0;
     cmd_start = 1'b0;
     cmd = '0;
@@ -635,6 +637,7 @@ module bcache_env #(
         expect_q.delete();
         wait_cycles(5);
         rst_n <= 1'b1;
+        wait_cycles(irz_pkg::UnitResetStages);
         random_traffic(OpSpgemm, dtype, base + 64'h20_0000, kgroups, rows, max_len);
         drain(2000000);
       end

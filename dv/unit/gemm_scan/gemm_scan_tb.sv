@@ -66,7 +66,7 @@ module gemm_scan_tb;
   irz_gemm_win_t   pass_win;
 
   initial clk = 1'b0;
-  always #1 clk = !clk;
+  always #5 clk = !clk;
 
   irz_gemm_scan #(
       .Cfg(Cfg)
@@ -636,12 +636,15 @@ module gemm_scan_tb;
 
   // command sequencing
 
+  // rst_n falls before the first clock edge, so every asynchronous reset sees an edge
   task automatic reset_dut();
+    rst_n = 1'b1;
+    #1;
     rst_n = 1'b0;
     kill = 1'b0;
     cmd_start = 1'b0;
     repeat (5) @(posedge clk);
-    rst_n = 1'b1;
+    rst_n <= 1'b1;
     repeat (2) @(posedge clk);
   endtask
 
