@@ -5,6 +5,7 @@ module spmm_gather_tb;
 
   localparam irz_cfg_t Cfg = IrzDefaultCfg;
   localparam int unsigned Timeout = 2_000_000;
+  localparam longint unsigned DefaultWatchdog = 5_000_000;
 
   typedef struct {
     logic [RawBlockW-1:0] b;
@@ -54,6 +55,7 @@ module spmm_gather_tb;
   longint unsigned       first_bblk_cycle;
   longint unsigned       last_bblk_cycle;
   int unsigned           errors;
+  longint unsigned       watchdog;
   logic                  err_taken;
   int unsigned           issued_after_err [4];
   int unsigned           bursts           [4];
@@ -64,6 +66,11 @@ module spmm_gather_tb;
 
   initial clk = 1'b0;
   always #1 clk = !clk;
+
+  // watchdog
+  always @(posedge clk) begin
+    if (cycle > watchdog) $fatal(1, "watchdog: no end after %0d cycles", cycle);
+  end
 
   irz_spmm_gather #(
       .Cfg(Cfg)
@@ -345,6 +352,7 @@ module spmm_gather_tb;
     int unsigned cmds;
     if (!$value$plusargs("test=%s", test)) test = "random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = DefaultWatchdog;
     void'($urandom(seed));
     if (!$value$plusargs("latency=%d", latency)) latency = 300;
     if (!$value$plusargs("jitter=%d", jitter)) jitter = 100;
