@@ -34,9 +34,9 @@ Continuous integration runs ``make lint elab test coverage mutants formal`` thro
      - line, branch and cover-point figures of the coverage files that ``make test`` left
      - ``build/coverage/``
    * - ``mutants``
-     - each mutant of the table is applied to a copy and must be caught by its test or proved
-       equivalent by eqy
-     - ``build/mutants/<id>/``
+     - each mutant of the table must be caught by its test, run on a build shared by the rows of
+       its testbench, or be proved equivalent by eqy
+     - ``build/mutants/<bench>/``, ``build/mutants/<id>/``
    * - ``formal``
      - SymbiYosys proofs of ``dv/formal/*/*.sby``
      - ``build/formal/``
@@ -160,8 +160,8 @@ with ``OPT_FAST=-O1`` and ``OPT_SLOW=-O0`` and the waivers of ``rtl/lint/verilat
 coverage point tables) is not optimized, because the coverage table of the top-level testbench alone
 took more than 20 minutes to compile at ``-O1``. Unit testbenches add ``--output-split-cfuncs
 1000``, which cuts their compile time by about a fifth at the same simulation speed, and the
-top-level build, which ends last, compiles with ``TEST_JOBS`` jobs. A run with ``TEST_JOBS=1``, as
-in every mutant copy, compiles one file at a time. Warnings are printed but do not
+top-level build, which ends last, compiles with ``TEST_JOBS`` jobs. A run with ``TEST_JOBS=1``
+compiles one file at a time. Warnings are printed but do not
 stop a test build, because ``make lint`` is the check that enforces them on the RTL. The top-level build adds ``--hierarchical``, so the block
 unit is verilated once for its four instances.
 
@@ -234,21 +234,59 @@ its last ``make test-unit`` run. The candidate lines are drawn with ``shuf`` and
 source ``dv/mutants/random-source.bin``, so a draw is reproducible. The operator list and the rule
 that separates control from data lines are given in the script's usage text. Rows are only added.
 
-``make mutants`` runs the rows of the units listed in ``dv/mutants/units.txt``. Each row is applied
-to a copy of the repository in ``build/mutants/<id>/`` and its test is built and run there, or its
-equivalence proof is run instead (see below). The row passes when the test fails, when the proof
-succeeds, or when the mutant survives and the row has a waiver. A survivor without a waiver, a build
-error, a crash, a time-out, a proof that does not succeed and a line that no longer holds the old
-text all fail the row. ``TEST_JOBS`` rows run at once (2 by default). The rows whose last run took
-longest start first, by the times kept in ``build/mutants/durations.json``, and without them the
-rows whose testbench took longest to build in the last ``make test`` (``build-seconds.txt`` in its
-build folder), so one slow build does not finish alone at the end.
+``make mutants`` runs the rows of the units listed in ``dv/mutants/units.txt``. The rows whose
+tests belong to one testbench share one copy of the repository, ``build/mutants/<bench>/``, in which
+all of them are applied at once. Each mutated line keeps its old and its new text behind a select
+that the simulator evaluates at run time. Row m004, for example, becomes
+
+.. code-block:: systemverilog
+
+   if ((irz_mutant_pkg::selected == 4) ? (!(drop)) : (drop)) begin
+
+The select wraps the smallest parenthesized expression of the line that holds the change, or else
+the right side of an assignment statement. The package ``irz_mutant_pkg`` exists only in the copies,
+where it is placed first in ``rtl/common.f``. It reads the row number from the plusarg
+``+mutant=m004`` and holds 0 when the plusarg is absent, so without it a copy behaves as the
+repository.
+
+The testbench is built once in its copy. The tests that its rows name then run once with no mutant
+selected, and they must all pass. After this sanity run every row runs its own test with its own
+plusarg, and the log is kept as ``logs/<id>.log`` in the build folder of the copy. A build error or a
+failed sanity run fails every row of that copy and is never counted as a kill. A line that cannot
+take a select (a declaration, a parameter, a generate condition, or a change that lies outside one
+expression of the line) is applied alone to a copy of its own, ``build/mutants/<id>/``, whose
+testbench is built for that row only. ``dv/mutants/run_mutants.py --plan`` prints how each row
+will run, with its guarded line, and builds nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome of the row's test
+     - Row
+   * - fails on an assertion, a mismatch or the testbench's cycle watchdog
+     - killed, passes
+   * - passes
+     - survived, passes only with a waiver
+   * - crash, simulator error (such as a region that does not converge), ``TEST_TIMEOUT`` reached
+     - fails
+   * - build error, failed sanity run, old text no longer on the line
+     - fails
+
+``TEST_TIMEOUT`` (2400 seconds by default) is kept only as a guard against a hung simulator. A
+mutant that stops a test from finishing is caught by the cycle watchdog of its testbench.
+
+``TEST_JOBS`` is the number of cores that the runner uses (2 by default). A build holds one of
+them, or two when ``TEST_JOBS`` is 4 or more and the testbench took ``HEAVY_SECONDS`` (300 by
+default) or more to build in the last run. A test run or a proof holds one. Builds start longest
+first, by the times kept in ``build/mutants/durations.json``, and without them by the size of the
+testbench's sources. The rows of a copy start as soon as its sanity run has passed, and every copy
+compiles through the cache in ``build/ccache``.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
 
 A row whose waiver names an eqy configuration (``dv/mutants/eqy/<id>/<id>.eqy``) is proved instead
-of tested. The mutant is applied to the copy as for any other row, and eqy runs in
+of tested. The mutant is applied alone to a copy of its own, and eqy runs in
 ``build/mutants/<id>/build/eqy/``, where the link ``gold`` points at the repository and ``gate`` at
 the copy. The row passes only when eqy proves every partition equivalent. A partition that fails or
 stays unknown, a read error and a run longer than ``PROOF_SECONDS`` (600 by default) fail the row.
