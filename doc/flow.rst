@@ -261,11 +261,11 @@ will run, with its guarded line, and builds nothing.
 .. list-table::
    :header-rows: 1
 
-   * - Outcome of the row's test
+   * - Outcome
      - Row
-   * - fails on an assertion, a mismatch or the testbench's cycle watchdog
+   * - the test fails on an assertion, a mismatch or the testbench's cycle watchdog
      - killed, passes
-   * - passes
+   * - the test passes
      - survived, passes only with a waiver
    * - crash, simulator error (such as a region that does not converge), ``TEST_TIMEOUT`` reached
      - fails

@@ -844,13 +844,12 @@ doc/formal.rst.
 Mutants
 -------
 
-Each row of ``dv/mutants/mutants.tsv`` is a one-line fault of the RTL and names the unit or
-top-level test that must catch it. A mutant is killed only when that test fails on an assertion, a
-mismatch or the cycle watchdog of its testbench. A crash, a simulator error, a build error and the
-wall-clock guard of the runner are failures of the run and never count as kills. Every unit
-testbench that a row names therefore ends a test that outlives its cycle limit with a failure. The
-limit is a constant of the testbench or a plusarg (``+watchdog=N`` or ``+max_cycles=N``). The runner, its shared builds and its outcomes are
-described in the build and check flow document.
+Each row of ``dv/mutants/mutants.tsv`` is a one-line fault of the RTL that the test named in the row
+must catch. The runner and the outcome of each row are described in the build and check flow
+document. A mutant that stops a test from finishing is caught only by a cycle watchdog, because the
+runner's wall-clock guard never counts as a kill. Every unit testbench that a row names therefore
+ends a test that outlives its cycle limit with a failure. The limit is a constant of the testbench
+or a plusarg (``+watchdog=N`` or ``+max_cycles=N``).
 
 Coverage
 --------
