@@ -28,7 +28,8 @@ The row passes only when eqy proves the two equivalent within PROOF_SECONDS (def
 TEST_JOBS (default 2) is the number of cores in use. A build holds one of them, or two when
 TEST_JOBS is 4 or more and the testbench took HEAVY_SECONDS (default 300) or more to build in the
 last run. A test run or a proof holds one. Builds start longest first, by the times kept in
-build/mutants/durations.json, else by the size of the testbench's sources.
+build/mutants/durations.json, else by the last build time of the testbench in make test, else by
+the size of its sources. A build may take BUILD_TIMEOUT seconds (default 5400 here).
 """
 
 import argparse
@@ -284,9 +285,11 @@ def make_shared_copy(copy, rows):
 # runs
 
 def copy_env():
-    # the copies share the compiler cache of the repository
+    # the copies share the compiler cache of the repository; a build on two busy cores can take
+    # longer than the usual limit of run_tests.py, which here only guards against a hang
     env = dict(os.environ)
     env.setdefault("CCACHE_DIR", os.path.join(ROOT, "build", "ccache"))
+    env.setdefault("BUILD_TIMEOUT", "5400")
     return env
 
 
@@ -454,12 +457,19 @@ def read_durations():
     return {}
 
 
-def source_size(bench):
-    """Bytes of a testbench's sources, which order the builds when no run has been timed."""
+def first_guess(bench):
+    """Seconds that order the builds when no run has been timed: the last build of the testbench in
+    make test, else a thousandth of the size of its sources in bytes."""
+    path = os.path.join(bench[4], "build-seconds.txt")
+    try:
+        with open(path) as handle:
+            return float(handle.read().strip())
+    except (OSError, ValueError):
+        pass
     files = []
     run_tests.expand_filelist(ROOT, "rtl/common.f", set(), files)
     run_tests.expand_filelist(ROOT, bench[2], set(), files)
-    return sum(os.path.getsize(path) for path in files if os.path.isfile(path))
+    return sum(os.path.getsize(path) for path in files if os.path.isfile(path)) / 1000.0
 
 
 def test_benches():
@@ -540,7 +550,7 @@ def main():
     def expected(key, bench=None):
         if key in durations:
             return durations[key]
-        return source_size(bench) / 1000.0 if bench else 0.0
+        return first_guess(bench) if bench else 0.0
 
     def record(key, action):
         start = time.time()
