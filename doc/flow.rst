@@ -278,9 +278,36 @@ mutant that stops a test from finishing is caught by the cycle watchdog of its t
 ``TEST_JOBS`` is the number of cores that the runner uses (2 by default). A build holds one of
 them, or two when ``TEST_JOBS`` is 4 or more and the testbench took ``HEAVY_SECONDS`` (300 by
 default) or more to build in the last run. A test run or a proof holds one. Builds start longest
-first, by the times kept in ``build/mutants/durations.json``, and without them by the size of the
-testbench's sources. The rows of a copy start as soon as its sanity run has passed, and every copy
-compiles through the cache in ``build/ccache``.
+first, by the times kept in ``build/mutants/durations.json``. Without them the last build time of the
+testbench in ``make test`` (``build-seconds.txt`` in its build folder) is used, and then the size of
+its sources. The rows of a copy start as soon as its sanity run has passed, and every copy compiles
+through the cache in ``build/ccache``. A mutant build may take ``BUILD_TIMEOUT`` seconds (5400 by
+default in this target), because on two busy cores the SpMV testbench alone has taken more than the
+usual 1800.
+
+The table gives the wall time of ``make mutants`` started from an empty ``build/mutants/`` and an
+empty compiler cache, with the target held to its cores by ``taskset``, on an eight-core machine
+shared with other jobs. The SpMV testbench (build and sanity run) is the longest single task in
+both runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cores
+     - ``TEST_JOBS``
+     - Wall time
+     - Load average during the run
+     - Result
+   * - 2
+     - 2
+     - 14.1 min
+     - 2.7 to 10.3
+     - 40 passed, 0 failed
+   * - 4
+     - 4
+     - 11.5 min
+     - 3.5 to 7.3
+     - 40 passed, 0 failed
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
