@@ -898,6 +898,16 @@ and prints one ``PASS`` or ``FAIL`` line per proof. A proof that ends undecided,
 ``FORMAL_TIMEOUT`` (240 seconds) or cannot start because a tool is missing fails the target. The proofs, their sizes, depths and planted faults are described in
 doc/formal.rst.
 
+Mutants
+-------
+
+Each row of ``dv/mutants/mutants.tsv`` is a one-line fault of the RTL that the test named in the row
+must catch. The runner and the outcome of each row are described in the build and check flow
+document. A mutant that stops a test from finishing is caught only by a cycle watchdog, because the
+runner's wall-clock guard never counts as a kill. Every unit testbench that a row names therefore
+ends a test that outlives its cycle limit with a failure. The limit is a constant of the testbench
+or a plusarg (``+watchdog=N`` or ``+max_cycles=N``).
+
 Coverage
 --------
 
