@@ -217,14 +217,16 @@ times the four read ports, at least 16), and the beat queue twice as many.
 Kill, start and idle
 ~~~~~~~~~~~~~~~~~~~~
 
-``kill_i`` and ``cmd_start_i`` clear every queue, walk and reservation in the cycle they are seen, and
-every valid and ready output is low while either is high. Beats of requests still outstanding are
-dropped by the read engine and the fetcher, so none arrives after the kill. ``idx_ready_o`` is low
-while no beat is reserved, which includes reset.
+The registered start and kill clear every queue, walk and reservation one cycle after
+``cmd_start_i`` or ``kill_i`` is raised, and every valid and ready output is low while either of them
+is high. A transfer can still complete in the cycle in which ``kill_i`` rises, because the unit on the
+other side also sees the kill one cycle late and discards it with the rest of the command. Beats of
+requests still outstanding are dropped by the read engine and the fetcher, so none arrives after the
+kill. ``idx_ready_o`` is low while no beat is reserved, which includes reset.
 
-The unit is busy from the cycle after an SPMM start until the record of block row mb - 1 has been
-accepted and every queue, walk, reservation and output register is empty. A fetcher error stops the
-row records, so the unit then stays busy until the kill.
+The unit is busy from the second cycle after an SPMM start until the record of block row mb - 1 has
+been accepted and every queue, walk, reservation and output register is empty. A fetcher error stops
+the row records, so the unit then stays busy until the kill.
 
 Ports
 ~~~~~
@@ -274,6 +276,13 @@ Ports
      - irz_spmm_breq_t
      - one per member, to irz_spmm_gather
 
+``cmd_start_i``, ``cmd_i`` and ``kill_i`` pass through the unit's boundary register (irz_cmd_reg)
+before any logic sees them, and the command constants (panel width, nb, kb - 1, mb - 1 and the edge
+mask of k) are loaded into registers at the registered start. The reset passes through the unit's own
+reset stage (irz_rst_stage, ``irz_pkg::UnitResetStages`` flops), which every flop of the unit uses,
+so the unit leaves reset on the same edge as every other unit. No output depends combinationally on
+an input.
+
 The unit asserts the hold of every output stream, that row records arrive in order from row 0, that
 no request crosses a granule or overruns its beats, that every beat was reserved and that a pass
 always ends with a beat.
@@ -307,8 +316,10 @@ requests and fills the unused words of each beat with random values. A reference
 rules above checks every aload, feed and breq record. Every stream has random stalls. The workloads
 contain rows without blocks, rows of up to 80 blocks, nb of 1, 2, up to 40, up to 40,000 and 2^29,
 kb near 2^29 with a k dimension that is not a multiple of 4, positions near 2^32 and index arrays near
-the top of the address space. The testbench also checks that idle stays low while work remains, that
-the unit is idle in the cycle after a kill and that no transfer is possible in reset.
+the top of the address space. The testbench also checks that idle stays low while work remains from
+the second cycle after the start, that the unit is idle from the second cycle after a kill and that no
+transfer is possible in reset. A command after a reset starts in the first cycle after the unit's reset
+stage releases.
 
 .. list-table::
    :header-rows: 1
@@ -403,6 +414,12 @@ Ports
      - out, in, out
      - B blocks to ``irz_gemm_feed`` (``irz_gemm_bblk_t``: b, col, kmask, last)
 
+The start, the command and the kill pass through the unit's boundary register (irz_cmd_reg), so the
+unit acts on them one cycle after its ports, and the element size is loaded into a register at the
+registered start. The reset passes through the unit's own reset stage (irz_rst_stage,
+``irz_pkg::UnitResetStages`` flops), which every flop of the unit uses. No output depends
+combinationally on an input.
+
 Row addresses
 ~~~~~~~~~~~~~
 
@@ -471,8 +488,9 @@ Kill, command start and errors
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A kill or a command start clears the pipe, every queue, the walk and assembly state, and the error
-halt. While ``kill_i`` is high, offered breqs are accepted and dropped, no burst is issued and
-returned beats are accepted and dropped. ``idle_o`` is high from the second cycle of a kill.
+halt, one cycle after it reaches the ports. While the registered kill is high, offered breqs are
+accepted and dropped, no burst is issued and returned beats are accepted and dropped. No breq is taken
+while the registered start is high. ``idle_o`` is high from the third cycle of a kill.
 
 A response beat with ``err`` set halts the unit from the next cycle. No new burst starts, but a burst
 already presented is held until it is taken, as the read engine requires. No further block is
@@ -559,7 +577,8 @@ response was taken.
    * - gather_kill
      - kill in mid-command, then a clean command
    * - gather_reset
-     - reset in mid-command, and a clean command started in the first cycle after reset
+     - reset in mid-command, and a clean command started in the first cycle after the unit's reset
+       stage releases
    * - gather_rate_*
      - the throughput cases of the table above, which fail below 0.95 blocks per cycle (FP32) or
        0.5 (FP64) from the first block
@@ -591,7 +610,9 @@ Ports
 ~~~~~
 
 The ports of ``irz_scale`` are listed as SPMM uses them. The SpMV rows enter on ``row_valid_i``,
-``row_ready_o`` and ``row_i``, which stay idle during SPMM.
+``row_ready_o`` and ``row_i``, which stay idle during SPMM. Inside ``irz_spmv_path`` the start, the
+command, the kill and the reset come from the path's boundary register and reset stage, so every cycle
+count given here for these ports is one cycle later at the ports of the path.
 
 .. list-table::
    :header-rows: 1

@@ -212,7 +212,7 @@ enters the lanes with its old y, where t = fma(beta, y_old, -0) is followed by y
 the same lane, so beta y_old is rounded first. INT8 computes alpha s + beta y_old in 32-bit wrap
 arithmetic from 16-bit partial products. Only elements below m enter the lanes, so the sticky flags
 (``flag_invalid_o``, ``flag_overflow_o``) see rows below m only. The flags are taken when a result
-leaves the lanes and are cleared at ``cmd_start_i``.
+leaves the lanes and are cleared by the start.
 
 .. list-table::
    :header-rows: 1
@@ -271,15 +271,17 @@ error the fetcher issues nothing more and stays busy until the kill. A response 
 set is not checked and stops the fetcher in the same way. READ_ERROR itself is reported by the read
 engine. The path has no error of its own and does not look at the err bit.
 
-``kill_i`` clears every valid flop, queue and pin count of both units in the cycle it is seen, and
-read responses that arrive while it is high are dropped. Neither unit waits for outstanding reads,
-because the read engine discards their data. Both report idle in the cycle after the kill. The block
-array must drop its own products in flight on the same kill.
+``kill_i`` clears every valid flop, queue and pin count of the fetcher in the cycle it is seen. The
+path takes the kill through its boundary register and clears the same state one cycle later, and read
+responses that arrive while the registered kill is high are dropped. Neither unit waits for
+outstanding reads, because the read engine discards their data. The fetcher reports idle in the cycle
+after the kill and the path in the second cycle. The block array must drop its own products in flight
+on the same kill.
 
 ``idle_o`` is high when the unit holds no work. The fetcher is busy from the cycle after the start
 until the last row pointer is checked and its record accepted, and again while an index request is
-outstanding. The path is busy from the cycle after the start until the last y beat has been handed to
-the write engine.
+outstanding. The path is busy from the second cycle after the start until the last y beat has been
+handed to the write engine.
 
 Ports
 -----
@@ -423,6 +425,18 @@ irz_spmv_path
      - out, in, out
      - irz_wr_beat_t
      - y and dense C writes (WrSpmvY), single beats on RegionOut0 with byte strobes
+
+The path registers ``cmd_start_i``, ``cmd_i`` and ``kill_i`` at its boundary (irz_cmd_reg), and
+every module inside sees the registered copies, one cycle after the ports. The command constants that
+steer the units each cycle (element shift, kb - 1, mb - 1, the edge masks of k and m, and the first
+and last beat of y) are loaded into registers by the registered start. No row is taken while the
+registered start or kill is high. The reset passes through the path's own reset stage
+(irz_rst_stage, ``irz_pkg::UnitResetStages`` flops), which every flop of the path and of its scaling
+stage uses, so the path leaves reset on the same edge as every other unit.
+
+The only combinational paths from an input to an output return to the unit on the same link: the row
+and index readies depend on the record offered (its block count and context), the drain ready on the
+C record offered, and the ready of RdGather1 on the response valid of RdGather0.
 
 The link structs ``irz_spmv_row_t``, ``irz_spmv_idx_req_t``, ``irz_spmv_idx_beat_t`` and
 ``irz_spmv_rowvec_t`` are defined in irz_pkg.

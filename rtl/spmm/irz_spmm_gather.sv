@@ -4,9 +4,7 @@ module irz_spmm_gather #(
     input  logic                          clk_i,
     input  logic                          rst_ni,
     input  logic                          cmd_start_i,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  irz_pkg::irz_cmd_t             cmd_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                          kill_i,
     output logic                          idle_o,
     input  logic                          breq_valid_i,
@@ -33,9 +31,15 @@ module irz_spmm_gather #(
   localparam int unsigned RowDepth = 4;
   localparam int unsigned BeatDepth = 2;
 
+  logic                                            rst_n;
+  logic                                            cmd_start;
+  /* verilator lint_off UNUSEDSIGNAL */
+  irz_cmd_t                                        cmd;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                            kill;
   logic                                            clear;
   logic                                            halted_q;
-  logic                  [                    1:0] elem_shift;
+  logic                  [                    1:0] elem_shift_q;
 
   logic                                            addr_ready;
   logic                                            addr_valid;
@@ -64,19 +68,44 @@ module irz_spmm_gather #(
 
   logic                                            pack_busy;
 
-  assign clear = kill_i || cmd_start_i;
-  assign elem_shift = 2'(elem_shift_in(irz_dtype_e'(cmd_i.desc.dtype)));
+  // reset stage and command boundary register
+  irz_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  irz_cmd_reg u_cmd_reg (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .cmd_start_i(cmd_start_i),
+      .cmd_i      (cmd_i),
+      .kill_i     (kill_i),
+      .cmd_start_o(cmd_start),
+      .cmd_o      (cmd),
+      .kill_o     (kill)
+  );
+
+  assign clear = kill || cmd_start;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      elem_shift_q <= '0;
+    end else if (cmd_start) begin
+      elem_shift_q <= 2'(elem_shift_in(irz_dtype_e'(cmd.desc.dtype)));
+    end
+  end
 
   // row addresses
   irz_spmm_gather_addr u_addr (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_n),
       .clear_i     (clear),
-      .base_i      (desc_x(cmd_i.desc)),
-      .ldb_i       (cmd_i.desc.ldb),
-      .cols_i      (cmd_i.desc.n),
-      .elem_shift_i(elem_shift),
-      .breq_valid_i(breq_valid_i && !kill_i),
+      .base_i      (desc_x(cmd.desc)),
+      .ldb_i       (cmd.desc.ldb),
+      .cols_i      (cmd.desc.n),
+      .elem_shift_i(elem_shift_q),
+      .breq_valid_i(breq_valid_i && !clear),
       .breq_ready_o(addr_ready),
       .breq_i      (breq_i),
       .out_valid_o (addr_valid),
@@ -86,8 +115,8 @@ module irz_spmm_gather #(
       .busy_o      (addr_busy)
   );
 
-  // breqs offered during a kill are dropped
-  assign breq_ready_o = addr_ready || kill_i;
+  // breqs offered during a kill are dropped, and none is taken in the start cycle
+  assign breq_ready_o = (addr_ready && !cmd_start) || kill;
 
   // a breq leaves the pipe only when its plan and every row it reads have room
   assign addr_take = addr_valid && plan_in_ready && (&(row_ready | ~addr_plan.kmask));
@@ -97,7 +126,7 @@ module irz_spmm_gather #(
       .Depth(PlanDepth)
   ) u_plan (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (rst_n),
       .flush_i    (clear),
       .in_valid_i (addr_take),
       .in_ready_o (plan_in_ready),
@@ -114,9 +143,9 @@ module irz_spmm_gather #(
         .RowDepth(RowDepth)
     ) u_issue (
         .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
+        .rst_ni        (rst_n),
         .clear_i       (clear),
-        .kill_i        (kill_i),
+        .kill_i        (kill),
         .halt_i        (halted_q),
         .row_valid_i   (addr_take && addr_plan.kmask[r]),
         .row_ready_o   (row_ready[r]),
@@ -132,9 +161,9 @@ module irz_spmm_gather #(
         .Depth(BeatDepth)
     ) u_beats (
         .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
+        .rst_ni     (rst_n),
         .flush_i    (clear),
-        .in_valid_i (rd_rsp_valid_i[r] && !kill_i),
+        .in_valid_i (rd_rsp_valid_i[r] && !kill),
         .in_ready_o (beat_in_ready[r]),
         .in_data_i  (rd_rsp_i[r]),
         .out_valid_o(beat_valid[r]),
@@ -144,7 +173,7 @@ module irz_spmm_gather #(
     );
 
     // data returned during a kill is dropped
-    assign rd_rsp_ready_o[r] = beat_in_ready[r] || kill_i;
+    assign rd_rsp_ready_o[r] = beat_in_ready[r] || kill;
     assign beat_data[r] = beat[r].data;
     assign beat_busy[r] = (beat_count[r] != '0);
     assign rsp_error[r] = rd_rsp_valid_i[r] && beat_in_ready[r] && rd_rsp_i[r].err;
@@ -152,8 +181,8 @@ module irz_spmm_gather #(
 
   // issue and assembly stop at a read error and wait for the kill, because the read engine
   // reports the error
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       halted_q <= 1'b0;
     end else if (clear) begin
       halted_q <= 1'b0;
@@ -164,10 +193,10 @@ module irz_spmm_gather #(
 
   irz_spmm_gather_pack u_pack (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_n),
       .clear_i     (clear),
       .halt_i      (halted_q),
-      .elem_shift_i(elem_shift),
+      .elem_shift_i(elem_shift_q),
       .plan_valid_i(plan_valid),
       .plan_ready_o(plan_ready),
       .plan_i      (plan),
@@ -185,7 +214,7 @@ module irz_spmm_gather #(
 
 `ifndef SYNTHESIS
   property p_breq_hold;
-    @(posedge clk_i) disable iff (!rst_ni || kill_i)
+    @(posedge clk_i) disable iff (!rst_n || kill)
     breq_valid_i && !breq_ready_o |=> breq_valid_i && $stable(
         breq_i
     );
@@ -193,7 +222,7 @@ module irz_spmm_gather #(
   assert property (p_breq_hold);
 
   property p_bblk_hold;
-    @(posedge clk_i) disable iff (!rst_ni || kill_i)
+    @(posedge clk_i) disable iff (!rst_n || kill)
     bblk_valid_o && !bblk_ready_i |=> bblk_valid_o && $stable(
         bblk_o
     );
@@ -203,10 +232,10 @@ module irz_spmm_gather #(
   // every beat returned has a request behind it
   longint unsigned owed_q[NumRows];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       for (int r = 0; r < NumRows; r++) owed_q[r] <= 0;
-    end else if (kill_i) begin
+    end else if (kill) begin
       for (int r = 0; r < NumRows; r++) owed_q[r] <= 0;
     end else begin
       for (int r = 0; r < NumRows; r++) begin
@@ -219,13 +248,13 @@ module irz_spmm_gather #(
 
   for (genvar r = 0; r < NumRows; r++) begin : gen_owed
     property p_rsp_expected;
-      @(posedge clk_i) disable iff (!rst_ni || kill_i) rd_rsp_valid_i[r] |-> owed_q[r] != 0;
+      @(posedge clk_i) disable iff (!rst_n || kill) rd_rsp_valid_i[r] |-> owed_q[r] != 0;
     endproperty
     assert property (p_rsp_expected);
   end
 
   property p_idle_quiet;
-    @(posedge clk_i) disable iff (!rst_ni) idle_o |-> !bblk_valid_o && (rd_req_valid_o == '0);
+    @(posedge clk_i) disable iff (!rst_n) idle_o |-> !bblk_valid_o && (rd_req_valid_o == '0);
   endproperty
   assert property (p_idle_quiet);
 `endif

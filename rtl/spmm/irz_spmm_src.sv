@@ -4,10 +4,7 @@ module irz_spmm_src #(
     input  logic                        clk_i,
     input  logic                        rst_ni,
     input  logic                        cmd_start_i,
-    // only the opcode, type, dimensions and A column index base are used here
-    /* verilator lint_off UNUSEDSIGNAL */
     input  irz_pkg::irz_cmd_t           cmd_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                        kill_i,
     output logic                        idle_o,
     input  logic                        row_valid_i,
@@ -41,6 +38,32 @@ module irz_spmm_src #(
     StepEnd    = 2'd2
   } step_e;
 
+  // reset stage and command boundary register
+  logic     rst_n;
+  logic     cmd_start;
+  // only the opcode, type, dimensions and A column index base are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  irz_cmd_t cmd;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic     kill;
+
+  irz_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  irz_cmd_reg u_cmd_reg (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .cmd_start_i(cmd_start_i),
+      .cmd_i      (cmd_i),
+      .kill_i     (kill_i),
+      .cmd_start_o(cmd_start),
+      .cmd_o      (cmd),
+      .kill_o     (kill)
+  );
+
   // command
   logic               flush;
   logic               spmm_start;
@@ -51,16 +74,16 @@ module irz_spmm_src #(
   logic [BlkDimW-1:0] row_last_q;
   logic [        3:0] kmask_edge_q;
 
-  assign flush = kill_i || cmd_start_i;
-  assign spmm_start = cmd_start_i && (cmd_i.desc.opcode == OpSpmm);
+  assign flush = kill || cmd_start;
+  assign spmm_start = cmd_start && (cmd.desc.opcode == OpSpmm);
 
   always_ff @(posedge clk_i) begin
     if (spmm_start) begin
-      panel_q <= BlkDimW'(acc_half_blocks(Cfg, cmd_i.desc.dtype == TypeFp64));
-      nb_q <= cmd_i.nb;
-      kb_last_q <= cmd_i.kb - 1'b1;
-      row_last_q <= cmd_i.mb - 1'b1;
-      kmask_edge_q <= (cmd_i.desc.k[1:0] == 2'd0) ? 4'hF : ((4'd1 << cmd_i.desc.k[1:0]) - 4'd1);
+      panel_q <= BlkDimW'(acc_half_blocks(Cfg, cmd.desc.dtype == TypeFp64));
+      nb_q <= cmd.nb;
+      kb_last_q <= cmd.kb - 1'b1;
+      row_last_q <= cmd.mb - 1'b1;
+      kmask_edge_q <= (cmd.desc.k[1:0] == 2'd0) ? 4'hF : ((4'd1 << cmd.desc.k[1:0]) - 4'd1);
     end
   end
 
@@ -72,8 +95,8 @@ module irz_spmm_src #(
   assign row_ready_o = active_q && feed_row_room && idx_row_room && !flush;
   assign row_fire = row_valid_i && row_ready_o;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       active_q <= 1'b0;
     end else if (flush) begin
       active_q <= spmm_start;
@@ -94,7 +117,7 @@ module irz_spmm_src #(
       .Depth(FeedRowDepth)
   ) u_win_rows (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (rst_n),
       .flush_i    (flush),
       .in_valid_i (row_fire),
       .in_ready_o (feed_row_room),
@@ -112,9 +135,9 @@ module irz_spmm_src #(
       .Cfg(Cfg)
   ) u_breq (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_ni         (rst_n),
       .flush_i        (flush),
-      .colidx_base_i  (cmd_i.desc.a_colidx),
+      .colidx_base_i  (cmd.desc.a_colidx),
       .panel_i        (panel_q),
       .nb_i           (nb_q),
       .kb_last_i      (kb_last_q),
@@ -172,8 +195,8 @@ module irz_spmm_src #(
           fifo: 1'b1
       };
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       gen_valid_q <= 1'b0;
       gen_step_q  <= StepStart;
       gen_half_q  <= 1'b0;
@@ -232,8 +255,8 @@ module irz_spmm_src #(
   end
 
   // feed register
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       feed_valid_q <= 1'b0;
     end else if (flush) begin
       feed_valid_q <= 1'b0;
@@ -277,7 +300,7 @@ module irz_spmm_src #(
       .Depth(AloadDepth)
   ) u_aload (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (rst_n),
       .flush_i    (flush),
       .in_valid_i (gen_fire && (gen_step_q == StepStart)),
       .in_ready_o (aload_room),
@@ -297,8 +320,8 @@ module irz_spmm_src #(
   logic               row_seen_q;
   logic [BlkDimW-1:0] row_next_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       row_seen_q <= 1'b0;
     end else if (flush) begin
       row_seen_q <= 1'b0;
@@ -316,31 +339,31 @@ module irz_spmm_src #(
   end
 
   row_hold_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
+  assert property (@(posedge clk_i) disable iff (!rst_n || flush)
       row_valid_i && !row_ready_o && active_q |=> row_valid_i && $stable(
       row_i
   ));
   row_order_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
+  assert property (@(posedge clk_i) disable iff (!rst_n || flush)
       row_fire |-> row_i.row == (row_seen_q ? row_next_q : '0));
   feed_hold_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
+  assert property (@(posedge clk_i) disable iff (!rst_n || flush)
       feed_valid_o && !feed_ready_i |=> feed_valid_o && $stable(
       feed_o
   ));
   aload_hold_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
+  assert property (@(posedge clk_i) disable iff (!rst_n || flush)
       aload_valid_o && !aload_ready_i |=> aload_valid_o && $stable(
       aload_o
   ));
   member_in_row_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
+  assert property (@(posedge clk_i) disable iff (!rst_n || flush)
       gen_fire && (gen_step_q == StepMember) |-> gen_left_q != '0);
   pass_in_row_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
+  assert property (@(posedge clk_i) disable iff (!rst_n || flush)
       gen_valid_q |-> gen_col_left_q != '0);
   quiet_when_idle_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       idle_o |-> !feed_valid_o && !aload_valid_o && !breq_valid_o && !idx_req_valid_o);
 `endif
 

@@ -123,7 +123,7 @@ module irz_spmv_gather #(
   logic                                                chan_sel;
   logic                                                next_chan_q;
   logic        [                    1:0]               rsp_take;
-  logic                                                rd_wide;
+  logic                                                rd_wide_q;
   logic                                                write_chan;
   logic        [           NumBanks-1:0]               bank_req;
   logic        [           NumBanks-1:0]               bank_we;
@@ -442,7 +442,14 @@ module irz_spmv_gather #(
     end
   end
 
-  assign rd_wide = (irz_dtype_e'(cmd_i.desc.dtype) == TypeFp64);
+  // fp64 reads take two banks
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_wide_q <= 1'b0;
+    end else if (clear_i) begin
+      rd_wide_q <= (irz_dtype_e'(cmd_i.desc.dtype) == TypeFp64);
+    end
+  end
 
   // one fill write per cycle, ahead of every read
   assign write_chan = rd_rsp_valid_i[0] ? 1'b0 : 1'b1;
@@ -468,7 +475,7 @@ module irz_spmv_gather #(
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
       lo_bank[p] = {group_of(rd_slot_i[p]), rd_off_i[p][5:4]};
-      hi_bank[p] = {group_of(rd_slot_i[p]), rd_off_i[p][5:4] | 2'(rd_wide)};
+      hi_bank[p] = {group_of(rd_slot_i[p]), rd_off_i[p][5:4] | 2'(rd_wide_q)};
     end
   end
 

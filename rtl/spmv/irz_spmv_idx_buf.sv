@@ -84,7 +84,7 @@ module irz_spmv_idx_buf #(
   logic               [            IdxPosW-1:0] pos_q;
   logic               [            IdxPosW-1:0] pos;
   logic               [                   31:0] index;
-  logic               [                    2:0] shift_in;
+  logic               [                    2:0] shift_in_q;
   logic                                         l1_valid_q;
   look_t                                        l1_q;
   logic                                         l1_load;
@@ -154,8 +154,20 @@ module irz_spmv_idx_buf #(
       .count_o    (beat_count)
   );
 
+  // command constants, loaded at every clear
+  logic [31:0] index_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shift_in_q   <= '0;
+      index_last_q <= '0;
+    end else if (clear_i) begin
+      shift_in_q   <= elem_shift_in(irz_dtype_e'(cmd_i.desc.dtype));
+      index_last_q <= 32'(cmd_i.kb) - 32'd1;
+    end
+  end
+
   // one index per cycle into the lookup register
-  assign shift_in = elem_shift_in(irz_dtype_e'(cmd_i.desc.dtype));
   assign pos = mid_q ? pos_q : beat.first_pos;
   assign index = beat.index[pos];
   assign l1_load = beat_valid && (!l1_valid_q || look_grant_i);
@@ -186,9 +198,9 @@ module irz_spmv_idx_buf #(
   always_ff @(posedge clk_i) begin
     if (l1_load) begin
       l1_q.ctx <= CtxW'(beat.ctx);
-      l1_q.line <= index >> (3'd4 - shift_in);
-      l1_q.off <= 6'(index << (3'd2 + shift_in));
-      l1_q.edge_block <= (index == 32'(cmd_i.kb) - 32'd1);
+      l1_q.line <= index >> (3'd4 - shift_in_q);
+      l1_q.off <= 6'(index << (3'd2 + shift_in_q));
+      l1_q.edge_block <= (index == index_last_q);
     end
   end
 

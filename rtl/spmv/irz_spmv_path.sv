@@ -76,6 +76,10 @@ module irz_spmv_path #(
     $error("irz_spmv_path: staging must hold a 4-beat burst");
   end
 
+  logic                                        rst_n;
+  logic                                        cmd_start;
+  irz_cmd_t                                    cmd;
+  logic                                        kill;
   logic                                        clear;
 
   logic                                        dispatch_busy;
@@ -126,14 +130,32 @@ module irz_spmv_path #(
   logic                                        scale_in_ready;
   logic                                        scale_busy;
 
-  assign clear = cmd_start_i || kill_i;
+  // reset stage and command boundary register
+  irz_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  irz_cmd_reg u_cmd_reg (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .cmd_start_i(cmd_start_i),
+      .cmd_i      (cmd_i),
+      .kill_i     (kill_i),
+      .cmd_start_o(cmd_start),
+      .cmd_o      (cmd),
+      .kill_o     (kill)
+  );
+
+  assign clear = cmd_start || kill;
 
   // row dispatch
   irz_spmv_dispatch #(
       .Cfg(Cfg)
   ) u_dispatch (
       .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
+      .rst_ni        (rst_n),
       .clear_i       (clear),
       .busy_o        (dispatch_busy),
       .row_valid_i   (row_valid_i),
@@ -153,7 +175,7 @@ module irz_spmv_path #(
       .N(NumUnits)
   ) u_idx_req_arb (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (rst_n),
       .req_i      (unit_idx_req_valid),
       .grant_o    (idx_req_grant),
       .grant_idx_o(idx_req_unit),
@@ -172,8 +194,8 @@ module irz_spmv_path #(
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       idx_lock_q <= 1'b0;
       idx_lock_unit_q <= '0;
     end else if (clear) begin
@@ -200,9 +222,9 @@ module irz_spmv_path #(
         .Cfg(Cfg)
     ) u_unit (
         .clk_i           (clk_i),
-        .rst_ni          (rst_ni),
+        .rst_ni          (rst_n),
         .clear_i         (clear),
-        .cmd_i           (cmd_i),
+        .cmd_i           (cmd),
         .busy_o          (unit_busy[u]),
         .ctx_free_o      (ctx_free[u]),
         .assign_valid_i  (assign_valid[u]),
@@ -249,9 +271,9 @@ module irz_spmv_path #(
       .Cfg(Cfg)
   ) u_gather (
       .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
+      .rst_ni        (rst_n),
       .clear_i       (clear),
-      .cmd_i         (cmd_i),
+      .cmd_i         (cmd),
       .busy_o        (gather_busy),
       .look_valid_i  (look_valid),
       .look_line_i   (look_line),
@@ -280,7 +302,7 @@ module irz_spmv_path #(
       .N(DoneSources)
   ) u_done_arb (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (rst_n),
       .req_i      (done_req),
       .grant_o    (done_grant),
       .grant_idx_o(done_src),
@@ -296,10 +318,10 @@ module irz_spmv_path #(
   // scaling and dense output writes of SPMV and SPMM
   irz_scale u_scale (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .cmd_start_i    (cmd_start_i),
-      .cmd_i          (cmd_i),
-      .kill_i         (kill_i),
+      .rst_ni         (rst_n),
+      .cmd_start_i    (cmd_start),
+      .cmd_i          (cmd),
+      .kill_i         (kill),
       .busy_o         (scale_busy),
       .flag_invalid_o (flag_invalid_o),
       .flag_overflow_o(flag_overflow_o),
@@ -324,7 +346,7 @@ module irz_spmv_path #(
 
 `ifndef SYNTHESIS
   property p_idx_req_hold;
-    @(posedge clk_i) disable iff (!rst_ni || clear)
+    @(posedge clk_i) disable iff (!rst_n || clear)
     idx_req_valid_o && !idx_req_ready_i |=> idx_req_valid_o && $stable(
         idx_req_o
     );
@@ -332,17 +354,17 @@ module irz_spmv_path #(
   assert property (p_idx_req_hold);
 
   property p_idx_to_unit;
-    @(posedge clk_i) disable iff (!rst_ni) idx_valid_i |-> (32'(idx_unit) < NumUnits);
+    @(posedge clk_i) disable iff (!rst_n) idx_valid_i |-> (32'(idx_unit) < NumUnits);
   endproperty
   assert property (p_idx_to_unit);
 
   property p_writes_only_when_busy;
-    @(posedge clk_i) disable iff (!rst_ni) y_wr_valid_o |-> !idle_o;
+    @(posedge clk_i) disable iff (!rst_n) y_wr_valid_o |-> !idle_o;
   endproperty
   assert property (p_writes_only_when_busy);
 
   property p_rows_only_when_busy;
-    @(posedge clk_i) disable iff (!rst_ni) spmv_valid_o != '0 |-> !idle_o;
+    @(posedge clk_i) disable iff (!rst_n) spmv_valid_o != '0 |-> !idle_o;
   endproperty
   assert property (p_rows_only_when_busy);
 `endif

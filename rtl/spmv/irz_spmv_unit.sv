@@ -60,8 +60,8 @@ module irz_spmv_unit #(
   localparam int unsigned LookW = $clog2(2 * Cfg.Lookahead);
   localparam int unsigned RelBeatW = 34;
 
-  irz_dtype_e                   dtype;
-  logic                         fp64;
+  irz_dtype_e                   dtype_q;
+  logic                         fp64_q;
 
   // context table
   logic                         ctx_busy;
@@ -120,8 +120,16 @@ module irz_spmv_unit #(
   logic                         sent_first;
   logic                         sum_busy;
 
-  assign dtype = irz_dtype_e'(cmd_i.desc.dtype);
-  assign fp64 = (dtype == TypeFp64);
+  // type of the command, loaded at every clear
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dtype_q <= TypeFp32;
+      fp64_q  <= 1'b0;
+    end else if (clear_i) begin
+      dtype_q <= irz_dtype_e'(cmd_i.desc.dtype);
+      fp64_q  <= (irz_dtype_e'(cmd_i.desc.dtype) == TypeFp64);
+    end
+  end
   assign res_ctx = CtxW'(spmv_res_i.ctx);
   assign issue_pick = pick_valid && pick_ready;
 
@@ -261,7 +269,7 @@ module irz_spmv_unit #(
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .clear_i       (clear_i),
-      .dtype_i       (dtype),
+      .dtype_i       (dtype_q),
       .busy_o        (issue_busy),
       .pick_valid_i  (pick_valid),
       .pick_ready_o  (pick_ready),
@@ -296,7 +304,7 @@ module irz_spmv_unit #(
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .clear_i        (clear_i),
-      .fp64_i         (fp64),
+      .fp64_i         (fp64_q),
       .busy_o         (sum_busy),
       .sent_valid_i   (sent_valid),
       .sent_ctx_i     (sent_ctx),

@@ -50,46 +50,55 @@ module irz_spmv_unit_ctx #(
 
   import irz_pkg::*;
 
-  irz_dtype_e                dtype;
-  logic       [         2:0] blk_shift;
-  logic       [         3:0] kmask_edge;
-  logic       [         3:0] rmask_edge;
-  logic       [    RelW-1:0] open_phase;
+  logic [         2:0] blk_shift_q;
+  logic [         3:0] kmask_edge_q;
+  logic [         3:0] rmask_edge_q;
+  logic [ BlkDimW-1:0] row_last_q;
+  logic [    RelW-1:0] open_phase;
 
-  logic       [  NumCtx-1:0] valid_q;
-  logic       [  NumCtx-1:0] finish_q;
-  logic       [  NumCtx-1:0] inflight_q;
-  logic       [  NumCtx-1:0] last_q;
-  logic       [ BlkDimW-1:0] row_q       [NumCtx];
-  logic       [ BlkIdxW-1:0] count_q     [NumCtx];
-  logic       [ BlkIdxW-1:0] blk_q       [NumCtx];
-  logic       [    RelW-1:0] blk_off_q   [NumCtx];
-  logic       [RelBeatW-1:0] need_q      [NumCtx];
-  logic       [RelBeatW-1:0] total_q     [NumCtx];
+  logic [  NumCtx-1:0] valid_q;
+  logic [  NumCtx-1:0] finish_q;
+  logic [  NumCtx-1:0] inflight_q;
+  logic [  NumCtx-1:0] last_q;
+  logic [ BlkDimW-1:0] row_q        [NumCtx];
+  logic [ BlkIdxW-1:0] count_q      [NumCtx];
+  logic [ BlkIdxW-1:0] blk_q        [NumCtx];
+  logic [    RelW-1:0] blk_off_q    [NumCtx];
+  logic [RelBeatW-1:0] need_q       [NumCtx];
+  logic [RelBeatW-1:0] total_q      [NumCtx];
 
-  logic       [  NumCtx-1:0] ready;
-  logic       [  NumCtx-1:0] issue_grant;
-  logic       [    CtxW-1:0] issue_ctx;
-  logic                      issue_pick;
+  logic [  NumCtx-1:0] ready;
+  logic [  NumCtx-1:0] issue_grant;
+  logic [    CtxW-1:0] issue_ctx;
+  logic                issue_pick;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic       [    RelW-1:0] next_off;
-  logic       [    RelW-1:0] next_end;
-  logic       [    RelW-1:0] open_end;
+  logic [    RelW-1:0] next_off;
+  logic [    RelW-1:0] next_end;
+  logic [    RelW-1:0] open_end;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       [ BlkIdxW-1:0] next_blk;
-  logic                      pick_last;
+  logic [ BlkIdxW-1:0] next_blk;
+  logic                pick_last;
 
-  // command constants
-  assign dtype = irz_dtype_e'(cmd_i.desc.dtype);
-  assign blk_shift = 3'd4 + elem_shift_in(dtype);
-  assign kmask_edge = (cmd_i.desc.k[1:0] == 2'd0) ? 4'hF : ((4'd1 << cmd_i.desc.k[1:0]) - 4'd1);
-  assign rmask_edge = (cmd_i.desc.m[1:0] == 2'd0) ? 4'hF : ((4'd1 << cmd_i.desc.m[1:0]) - 4'd1);
+  // command constants, loaded at every clear, which a kill repeats with the same command
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      blk_shift_q  <= '0;
+      kmask_edge_q <= '0;
+      rmask_edge_q <= '0;
+      row_last_q   <= '0;
+    end else if (clear_i) begin
+      blk_shift_q  <= 3'd4 + elem_shift_in(irz_dtype_e'(cmd_i.desc.dtype));
+      kmask_edge_q <= (cmd_i.desc.k[1:0] == 2'd0) ? 4'hF : ((4'd1 << cmd_i.desc.k[1:0]) - 4'd1);
+      rmask_edge_q <= (cmd_i.desc.m[1:0] == 2'd0) ? 4'hF : ((4'd1 << cmd_i.desc.m[1:0]) - 4'd1);
+      row_last_q   <= cmd_i.mb - 1'b1;
+    end
+  end
 
   // row opening
   assign open_valid_o = assign_valid_i && !clear_i;
-  assign open_phase = RelW'(assign_row_i.first) << blk_shift;
+  assign open_phase = RelW'(assign_row_i.first) << blk_shift_q;
   assign open_addr_o = cmd_i.desc.a_values + {24'd0, open_phase[RelW-1:6], 6'd0};
-  assign open_beats_o = RelBeatW'(({34'd0, open_phase[5:0]} + (RelW'(assign_row_i.count) << blk_shift) -
+  assign open_beats_o = RelBeatW'(({34'd0, open_phase[5:0]} + (RelW'(assign_row_i.count) << blk_shift_q) -
                                    RelW'(1)) >> 6) + 1'b1;
 
   // Ready contexts, from registered state only. A returning sum clears its context's in-flight
@@ -117,18 +126,18 @@ module irz_spmv_unit_ctx #(
   assign issue_pick = pick_valid_o && pick_ready_i;
 
   // picked block, and its context's state after the pick
-  assign next_off = blk_off_q[issue_ctx] + (RelW'(1) << blk_shift);
-  assign next_end = next_off + (RelW'(1) << blk_shift) - RelW'(1);
+  assign next_off = blk_off_q[issue_ctx] + (RelW'(1) << blk_shift_q);
+  assign next_end = next_off + (RelW'(1) << blk_shift_q) - RelW'(1);
   assign next_blk = blk_q[issue_ctx] + 1'b1;
   assign pick_last = (next_blk == count_q[issue_ctx]);
-  assign open_end = {34'd0, open_phase[5:0]} + (RelW'(1) << blk_shift) - RelW'(1);
+  assign open_end = {34'd0, open_phase[5:0]} + (RelW'(1) << blk_shift_q) - RelW'(1);
 
   assign pick_ctx_o = issue_ctx;
   assign pick_word_o = StageW'(blk_off_q[issue_ctx] >> 6);
   assign pick_sub_o = blk_off_q[issue_ctx][5:4];
   assign pick_xoff_o = head_off_i[issue_ctx];
-  assign pick_kmask_o = head_edge_i[issue_ctx] ? kmask_edge : 4'hF;
-  assign pick_rmask_o = (row_q[issue_ctx] == cmd_i.mb - 1'b1) ? rmask_edge : 4'hF;
+  assign pick_kmask_o = head_edge_i[issue_ctx] ? kmask_edge_q : 4'hF;
+  assign pick_rmask_o = (row_q[issue_ctx] == row_last_q) ? rmask_edge_q : 4'hF;
   assign pick_first_o = (blk_q[issue_ctx] == '0);
   assign pick_free_to_o = pick_last ? total_q[issue_ctx] : next_off[RelW-1:6];
 

@@ -29,18 +29,19 @@ module irz_spmv_ywrite (
   logic                       active_q;
   logic         [  BlkDimW:0] rows_q;
   logic         [Entries-1:0] valid_q;
-  entry_t                     entry_q     [Entries];
+  entry_t                     entry_q       [Entries];
   logic         [ EntryW-1:0] victim_q;
   logic                       wr_valid_q;
   irz_wr_beat_t               wr_q;
 
-  logic                       fp64;
-  axi_addr_t                  y_base;
+  logic                       fp64_q;
+  axi_addr_t                  y_base_q;
+  axi_addr_t                  y_last_beat_q;
+  axi_strb_t                  y_last_mask_q;
   axi_addr_t                  y_bytes;
   /* verilator lint_off UNUSEDSIGNAL */
   axi_addr_t                  y_end;
   /* verilator lint_on UNUSEDSIGNAL */
-  axi_addr_t                  y_last_beat;
   axi_strb_t                  y_last_mask;
   axi_addr_t                  row_addr;
   axi_addr_t                  in_beat;
@@ -58,11 +59,10 @@ module irz_spmv_ywrite (
   logic         [ EntryW-1:0] emit_idx;
   logic                       accept;
 
-  assign fp64 = (irz_dtype_e'(cmd_i.desc.dtype) == TypeFp64);
-  assign y_base = desc_out(cmd_i.desc);
-  assign y_bytes = AxiAddrW'(cmd_i.desc.m) << (3'd2 + 3'(fp64));
-  assign y_end = y_base + y_bytes - 1'b1;
-  assign y_last_beat = {y_end[AxiAddrW-1:6], 6'd0};
+  // extent of y, computed at the start
+  assign y_bytes = AxiAddrW'(cmd_i.desc.m) << ((irz_dtype_e'(cmd_i.desc.dtype) == TypeFp64) ?
+      3'd3 : 3'd2);
+  assign y_end = desc_out(cmd_i.desc) + y_bytes - 1'b1;
 
   always_comb begin
     logic [6:0] tail;
@@ -70,20 +70,34 @@ module irz_spmv_ywrite (
     y_last_mask = (tail == '0) ? '1 : ((AxiStrbW'(1) << tail) - 1'b1);
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fp64_q <= 1'b0;
+      y_base_q <= '0;
+      y_last_beat_q <= '0;
+      y_last_mask_q <= '0;
+    end else if (start_i) begin
+      fp64_q <= (irz_dtype_e'(cmd_i.desc.dtype) == TypeFp64);
+      y_base_q <= desc_out(cmd_i.desc);
+      y_last_beat_q <= {y_end[AxiAddrW-1:6], 6'd0};
+      y_last_mask_q <= y_last_mask;
+    end
+  end
+
   // place the row in its beat
   always_comb begin
     logic [5:0] offset;
-    row_addr = y_base + (AxiAddrW'(in_i.row) << (3'd4 + 3'(fp64)));
+    row_addr = y_base_q + (AxiAddrW'(in_i.row) << (3'd4 + 3'(fp64_q)));
     in_beat  = {row_addr[AxiAddrW-1:6], 6'd0};
     offset   = row_addr[5:0];
     in_strb  = '0;
     for (int i = 0; i < 4; i++) begin
       if ({in_i.row, 2'(i)} < (BlkDimW + 2)'(cmd_i.desc.m)) begin
-        in_strb = in_strb | ((fp64 ? AxiStrbW'(8'hFF) : AxiStrbW'(4'hF)) << (offset +
-            (fp64 ? 6'(8 * i) : 6'(4 * i))));
+        in_strb = in_strb | ((fp64_q ? AxiStrbW'(8'hFF) : AxiStrbW'(4'hF)) << (offset +
+            (fp64_q ? 6'(8 * i) : 6'(4 * i))));
       end
     end
-    in_data = fp64 ? (AxiDataW'(in_i.vec) << {offset, 3'd0}) :
+    in_data = fp64_q ? (AxiDataW'(in_i.vec) << {offset, 3'd0}) :
         (AxiDataW'(in_i.vec[127:0]) << {offset, 3'd0});
     for (int b = 0; b < AxiStrbW; b++) begin
       in_bytes[8*b+:8] = {8{in_strb[b]}};
@@ -105,7 +119,7 @@ module irz_spmv_ywrite (
         free_idx   = EntryW'(e);
         free_found = 1'b1;
       end
-      needed  = (entry_q[e].addr == y_last_beat) ? y_last_mask : '1;
+      needed  = (entry_q[e].addr == y_last_beat_q) ? y_last_mask_q : '1;
       full[e] = valid_q[e] && ((entry_q[e].strb & needed) == needed);
     end
   end
@@ -210,8 +224,8 @@ module irz_spmv_ywrite (
 
   property p_strobe_inside_y;
     @(posedge clk_i) disable iff (!rst_ni)
-    wr_valid_o |-> (wr_o.addr >= {y_base[AxiAddrW-1:6], 6'd0}) && (wr_o.addr <= y_last_beat) &&
-        ((wr_o.addr != y_last_beat) || ((wr_o.strb & ~y_last_mask) == '0));
+    wr_valid_o |-> (wr_o.addr >= {y_base_q[AxiAddrW-1:6], 6'd0}) && (wr_o.addr <= y_last_beat_q) &&
+        ((wr_o.addr != y_last_beat_q) || ((wr_o.strb & ~y_last_mask_q) == '0));
   endproperty
   assert property (p_strobe_inside_y);
 

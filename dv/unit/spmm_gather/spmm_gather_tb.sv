@@ -62,8 +62,12 @@ module spmm_gather_tb;
   logic            [3:0] err_sent;
   int                    returned         [4];
 
-  initial clk = 1'b0;
-  always #1 clk = !clk;
+  // the reset falls before the first clock edge, so the asynchronous flops are cleared by it
+  initial begin
+    clk = 1'b0;
+    #2;
+    forever #1 clk = !clk;
+  end
 
   irz_spmm_gather #(
       .Cfg(Cfg)
@@ -365,9 +369,11 @@ module spmm_gather_tb;
     cmd = '0;
     cmd_start = 1'b0;
     kill = 1'b0;
-    rst_n = 1'b0;
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
+    repeat (UnitResetStages) @(posedge clk);
     @(posedge clk);
 
     case (test)
@@ -476,9 +482,12 @@ module spmm_gather_tb;
           @(posedge clk);
           breq_q.delete();
           expected.delete();
+          accepted_blocks = 0;
+          received_blocks = 0;
           repeat (3) @(posedge clk);
           rst_n <= 1'b1;
-          // the next command starts in the first cycle after reset
+          // the next command starts in the first cycle after the unit's reset stage releases
+          repeat (UnitResetStages) @(posedge clk);
           random_command(20, 300, 1);
           wait_done("after reset");
         end

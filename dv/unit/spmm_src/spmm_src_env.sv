@@ -240,46 +240,50 @@ module spmm_src_env #(
       feed_ready  <= 1'b0;
       breq_ready  <= 1'b0;
     end else begin
-      if (aload_valid && aload_ready) begin
-        if (exp_aload_q.size() == 0) begin
-          fail("unexpected aload");
-        end else if (aload != exp_aload_q[0]) begin
-          fail($sformatf("aload %p, expected %p", aload, exp_aload_q[0]));
-          void'(exp_aload_q.pop_front());
-        end else begin
-          void'(exp_aload_q.pop_front());
-        end
-      end
-      if (feed_valid && feed_ready) begin
-        irz_gemm_feed_t e;
-        if (exp_feed_q.size() == 0) begin
-          fail("unexpected feed record");
-        end else begin
-          e = exp_feed_q.pop_front();
-          if (feed.kind != e.kind || feed.win != e.win ||
-              (e.kind == FeedMember && (feed.pos != e.pos || feed.row != e.row ||
-                                        feed.last != e.last))) begin
-            fail($sformatf("feed %p, expected %p", feed, e));
-          end
-          if (e.kind == FeedMember) begin
-            if (member_count == 0) first_member = cycle;
-            last_member = cycle;
-            member_count++;
+      // a kill reaches the unit a cycle late, and what it hands over in that cycle belongs to the
+      // killed command
+      if (!kill) begin
+        if (aload_valid && aload_ready) begin
+          if (exp_aload_q.size() == 0) begin
+            fail("unexpected aload");
+          end else if (aload != exp_aload_q[0]) begin
+            fail($sformatf("aload %p, expected %p", aload, exp_aload_q[0]));
+            void'(exp_aload_q.pop_front());
+          end else begin
+            void'(exp_aload_q.pop_front());
           end
         end
-      end
-      if (breq_valid && breq_ready) begin
-        if (exp_breq_q.size() == 0) begin
-          fail("unexpected breq");
-        end else begin
-          if (breq != exp_breq_q[0]) begin
-            fail($sformatf("breq %p, expected %p", breq, exp_breq_q[0]));
+        if (feed_valid && feed_ready) begin
+          irz_gemm_feed_t e;
+          if (exp_feed_q.size() == 0) begin
+            fail("unexpected feed record");
+          end else begin
+            e = exp_feed_q.pop_front();
+            if (feed.kind != e.kind || feed.win != e.win ||
+                (e.kind == FeedMember && (feed.pos != e.pos || feed.row != e.row ||
+                                          feed.last != e.last))) begin
+              fail($sformatf("feed %p, expected %p", feed, e));
+            end
+            if (e.kind == FeedMember) begin
+              if (member_count == 0) first_member = cycle;
+              last_member = cycle;
+              member_count++;
+            end
           end
-          void'(exp_breq_q.pop_front());
         end
-        if (breq_count == 0) first_breq = cycle;
-        last_breq = cycle;
-        breq_count++;
+        if (breq_valid && breq_ready) begin
+          if (exp_breq_q.size() == 0) begin
+            fail("unexpected breq");
+          end else begin
+            if (breq != exp_breq_q[0]) begin
+              fail($sformatf("breq %p, expected %p", breq, exp_breq_q[0]));
+            end
+            void'(exp_breq_q.pop_front());
+          end
+          if (breq_count == 0) first_breq = cycle;
+          last_breq = cycle;
+          breq_count++;
+        end
       end
       aload_ready <= !chance(gap);
       feed_ready  <= !chance(gap);
@@ -300,9 +304,14 @@ module spmm_src_env #(
     end
   end
 
-  // idle must stay low while the command still has rows or output to deliver
+  // idle must stay low while the command still has rows or output to deliver, from the cycle in
+  // which the start has passed the boundary register
+  logic start_seen_q;
+
+  always @(posedge clk) start_seen_q <= cmd_start;
+
   always @(posedge clk) begin
-    if (rst_n && !kill && driving && !cmd_start && idle &&
+    if (rst_n && !kill && driving && !cmd_start && !start_seen_q && idle &&
         (rows_q.size() > 0 || exp_aload_q.size() > 0 || exp_feed_q.size() > 0 ||
          exp_breq_q.size() > 0)) begin
       fail("idle with work left");
@@ -426,10 +435,14 @@ module spmm_src_env #(
         exp_breq_q.size() == 0 && exp_seg_q.size() == 0;
   endfunction
 
-  // after a reset the start goes out in the first cycle out of reset
+  // after a reset the start goes out in the first cycle after the unit's reset stage releases
   task automatic pulse_start();
-    if (rst_n) @(posedge clk);
-    rst_n <= 1'b1;
+    if (rst_n) begin
+      @(posedge clk);
+    end else begin
+      rst_n <= 1'b1;
+      repeat (UnitResetStages) @(posedge clk);
+    end
     cmd_start <= 1'b1;
     @(posedge clk);
     cmd_start <= 1'b0;
@@ -487,7 +500,8 @@ module spmm_src_env #(
     int unsigned max_count;
     bit ok;
     bit fp64;
-    rst_n = 1'b0;
+    // the reset falls before the first clock edge, so the asynchronous flops are cleared by it
+    rst_n = 1'b1;
     cmd_start = 1'b0;
     kill = 1'b0;
     driving = 1'b0;
@@ -499,6 +513,7 @@ module spmm_src_env #(
     cmd = '0;
     row_valid = 1'b0;
     idx_valid = 1'b0;
+    #1 rst_n = 1'b0;
     wait (run);
     if (!$value$plusargs("test=%s", test)) test = "random";
     if (!$value$plusargs("gap=%d", gap)) gap = 0;
@@ -563,8 +578,9 @@ module spmm_src_env #(
             driving <= 1'b0;
             @(posedge clk);
             clear_workload();
-            // sampled from the next edge on, after the flops have taken the kill
-            repeat ($urandom_range(1, 4)) @(posedge clk);
+            // sampled from the second edge on, after the boundary register and then the flops
+            // have taken the kill
+            repeat ($urandom_range(2, 5)) @(posedge clk);
             if (!idle) fail("busy one cycle after the kill");
             kill <= 1'b0;
           end else begin

@@ -43,7 +43,7 @@ module spmv_tb;
     #1;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
-    rst_n = 1'b1;
+    rst_n <= 1'b1;
   end
 
   spmv_tb_harness #(

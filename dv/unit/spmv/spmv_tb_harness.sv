@@ -685,6 +685,8 @@ module spmv_tb_harness #(
     @(negedge clk_i);
     cmd_start   = 1'b0;
     start_cycle = tb_cycle;
+    // the path takes the start through its boundary register
+    @(negedge clk_i);
     if (meta_idle || path_idle) begin
       $fatal(1, "%s: not busy after the start", name);
     end
@@ -757,6 +759,8 @@ module spmv_tb_harness #(
     region_limit = '0;
     cases_run = 0;
     err_seen = 1'b0;
+    // the reset is high for a moment at time 0, before its falling edge
+    wait (rst_ni === 1'b0);
     wait (rst_ni === 1'b1);
     repeat (4) @(posedge clk_i);
     if (enable_i) begin
