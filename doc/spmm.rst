@@ -347,7 +347,7 @@ stage releases.
      - 0.973 breqs per cycle, 1.95 B blocks per cycle requested
    * - spmm_src_rate_short_rows
      - as above with 2,000 rows of 1 to 4 blocks
-     - 0.210 breqs per cycle, limited by the 32 index requests in flight (no requirement)
+     - 0.213 breqs per cycle, limited by the 32 index requests in flight (no requirement)
 
 Dense B gather
 --------------
@@ -518,27 +518,27 @@ from the first breq accepted to the last block, and the second from the first bl
      - 8,192
      - 8,192
      - 8 x 2,048
-     - 0.977, 1.000
+     - 0.976, 1.000
    * - FP32
      - 8,190
      - 8,199
      - 8 x 2,048
-     - 0.975, 1.000
+     - 0.976, 1.000
    * - FP32
      - 256
      - 263
      - 200 x 64
-     - 0.964, 0.990
+     - 0.963, 0.992
    * - FP64
      - 4,096
      - 4,096
      - 16 x 1,024
-     - 0.976, 1.000
+     - 0.976, 0.998
    * - FP64
      - 4,094
      - 4,103
      - 16 x 1,024
-     - 0.975, 1.000
+     - 0.976, 0.998
 
 Narrow strips are limited by the read quota and not by assembly. Every breq needs at least one
 burst per row, so with n = 4 (one block per breq) at most 88 breqs are in flight against 400

@@ -575,9 +575,9 @@ Results
      - Result
    * - 15 functional tests of ``tests.txt`` (test configuration, all four types)
      - pass
-   * - throughput, FP32, 8,192 square, 7.7% of blocks present (322,443 blocks), default
+   * - throughput, FP32, 8,192 square, 7.7% of blocks present (322,593 blocks), default
        configuration, memory latency 300 to 400 cycles, no stalls
-     - 99,850 cycles, 0.807 blocks per cycle per unit
+     - 99,703 cycles, 0.809 blocks per cycle per unit
    * - ``spmv_perf_fp32_8192`` at the top level (``make perf``)
      - 103,695 cycles, 83.0% of peak read beats useful
 
