@@ -685,7 +685,7 @@ module spmv_tb_harness #(
     @(negedge clk_i);
     cmd_start   = 1'b0;
     start_cycle = tb_cycle;
-    // the fetcher takes the start through its boundary register
+    // the fetcher and the path take the start through their boundary registers
     @(negedge clk_i);
     if (meta_idle || path_idle) begin
       $fatal(1, "%s: not busy after the start", name);
