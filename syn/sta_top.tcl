@@ -6,9 +6,10 @@ read_verilog $::env(NETLIST)
 link_design $::env(DESIGN_NAME)
 read_sdc $::env(SDC_FILE)
 
-# before placement the staged reset of a unit drives every flop through one unbuffered net, so its
-# recovery and removal checks are left to the layout, which buffers that net
-set sta_recovery_removal_checks_enabled 0
+# before placement the staged reset of a unit is one unbuffered net to every flop of the unit, so
+# paths from the reset stage, recovery checks and the reset pins of block models alike, are left to
+# the layout, which buffers that net
+set_false_path -from [get_cells -hierarchical -quiet *rst_stage*stage_q*]
 
 # the units are the instances of the top; cells of the top itself are its glue
 set units {}
