@@ -22,10 +22,10 @@ LINT_BUILDS := $(foreach c,$(COMMON_CELLS),$(c):-) \
                $(if $(TOP_LIST),irz_spgemm_top:$(TOP_LIST))
 ELAB_BUILDS := $(if $(TOP_LIST),irz_spgemm_top:$(TOP_LIST),$(LINT_BUILDS))
 
-.PHONY: help lint elab test test-unit perf coverage mutants model synth pnr gate gate-reset gate-test clean
+.PHONY: help lint elab test test-unit regress perf coverage mutants model synth pnr gate gate-reset gate-test clean
 
 help:
-	@echo "targets: lint elab test test-unit UNIT=<name> perf coverage mutants model synth TOP=<module> pnr [UNIT=<name>] gate clean"
+	@echo "targets: lint elab test test-unit UNIT=<name> regress perf coverage mutants model synth TOP=<module> pnr [UNIT=<name>] gate clean"
 
 # each shipped build is linted by its own target, so make runs them side by side
 # every rtl source must also be unchanged by verible's default format
@@ -108,7 +108,8 @@ elab:
 	done; \
 	echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
 
-# the regression also leaves the coverage files that make coverage reads
+# unit tests, model self-check and the top-level tests of dv/tests/ci_tests.txt, with the three
+# performance targets; the run also leaves the coverage files that make coverage reads
 test:
 	@$(PYTHON) dv/run_tests.py --coverage
 
@@ -116,7 +117,11 @@ test-unit:
 	@[ -n "$(UNIT)" ] || { echo "usage: make test-unit UNIT=<name>"; exit 1; }
 	@$(PYTHON) dv/run_tests.py --unit $(UNIT)
 
-# performance cases, run outside CI
+# the other top-level tests and the reduced configuration, run outside CI
+regress:
+	@$(PYTHON) dv/run_tests.py --regress
+
+# the other performance cases, run outside CI
 perf:
 	@$(PYTHON) dv/run_tests.py --perf
 

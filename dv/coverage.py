@@ -1,9 +1,10 @@
 #!/usr/bin/env python3
 """Merge the coverage files of a regression and compare its figures with the requirements.
 
-dv/run_tests.py --coverage leaves one Verilator coverage file per test in <build dir>/coverage.
-The files of every test of the regression are merged with verilator_coverage, and only the points
-of rtl/ are counted. A point of a module counts once, with its counts summed over every instance
+dv/run_tests.py --coverage (make test) leaves one Verilator coverage file per test in
+<build dir>/coverage. The files of every test of make test, the unit tests and the top-level tests
+of dv/tests/ci_tests.txt, are merged with verilator_coverage, and only the points of rtl/ are
+counted. A point of a module counts once, with its counts summed over every instance
 and every test.
 
 Verilator gives every block of procedural statements a line point (label block). The arms of
@@ -62,7 +63,7 @@ def regression_files(root, build_root):
     files = []
     for bench in run_tests.benches(root, build_root):
         if bench[0] == "top":
-            tests = run_tests.top_level_tests(root, [])
+            tests = run_tests.top_level_tests(root, "test")
         else:
             tests = run_tests.read_tests(os.path.join(root, bench[3]))
         for name, _ in tests:

@@ -2,20 +2,25 @@
 """Build and run the unit and top-level testbenches.
 
 Every dv/unit/<name>/ holds files.f and tests.txt, and its top module is <name>_tb. The
-top-level testbench is dv/tb/files.f with top module irz_tb and its tests in
-dv/tests/top_tests.txt. A test line is '<name> <plusargs...>'. A test passes when the
-simulation exits 0 and the last non-empty line of its output, not counting Verilator's own
-'- ...' trailer lines, contains PASS. Tests named in dv/tests/known_failing.txt are run and
-reported, and do not fail the run.
+top-level testbench is dv/tb/files.f with top module irz_tb. A test line is '<name>
+<plusargs...>'. A test passes when the simulation exits 0 and the last non-empty line of its
+output, not counting Verilator's own '- ...' trailer lines, contains PASS. Tests named in
+dv/tests/known_failing.txt are run and reported, and do not fail the run.
 
-A second top-level build, top_small, compiles the same testbench at irz_pkg::IrzTestCfg
-(+define+IRZ_TEST_CFG) without coverage and runs the tests named in
-dv/tests/top_small_tests.txt, with the plusargs of their lines in top_tests.txt, under the
-names small_<name>.
+The top-level tests are the lines of dv/tests/top_tests.txt and dv/tests/perf_tests.txt. They
+are split into three runs that never overlap:
 
-With --perf only the top-level tests of dv/tests/perf_tests.txt run, every 'PERF' line they
-print is reported beside its requirement, and known failures are not excused. A test listed in
-perf_tests.txt is left out of the other runs unless it is named with --test.
+  default    the unit testbenches, the model self-check and the top-level tests named in
+             dv/tests/ci_tests.txt (make test)
+  --regress  every other line of top_tests.txt, and the tests of dv/tests/top_small_tests.txt
+             at irz_pkg::IrzTestCfg (+define+IRZ_TEST_CFG, bench top_small), with the plusargs
+             of their top_tests.txt lines, under the names small_<name> (make regress)
+  --perf     every other line of perf_tests.txt (make perf)
+
+Every 'PERF' line printed by a test of perf_tests.txt is reported beside its requirement, in
+whichever run the test is, and a figure below it fails the test; known failures do not excuse it.
+With --test only the named tests run, from any testbench and list. Only the generated cases
+that the selected tests read are written.
 
 Environment: TEST_JOBS (parallel tests, default 2 or make's -j), TEST_TIMEOUT (seconds per
 test, default 2400), BUILD_TIMEOUT (seconds per build, default 1800).
@@ -23,6 +28,7 @@ test, default 2400), BUILD_TIMEOUT (seconds per build, default 1800).
 
 import argparse
 import concurrent.futures
+import hashlib
 import json
 import os
 import re
@@ -109,6 +115,7 @@ def read_known_failing(root):
 
 TOP_TESTS = os.path.join("dv", "tests", "top_tests.txt")
 PERF_TESTS = os.path.join("dv", "tests", "perf_tests.txt")
+CI_TESTS = os.path.join("dv", "tests", "ci_tests.txt")
 SMALL_TESTS = os.path.join("dv", "tests", "top_small_tests.txt")
 TOP_BENCHES = ("top", "top_small")
 SMALL_DEFINES = ["+define+IRZ_TEST_CFG"]
@@ -116,7 +123,7 @@ SMALL_DEFINES = ["+define+IRZ_TEST_CFG"]
 
 def benches(root, build_root, perf=False, small=False):
     """(bench name, top module, file list, tests file, build dir) for every testbench, and with
-    small the top-level bench at the reduced configuration."""
+    small the top-level bench at the reduced configuration. With perf only the top level."""
     found = []
     unit_root = os.path.join(root, "dv", "unit")
     if os.path.isdir(unit_root) and not perf:
@@ -148,14 +155,41 @@ def small_tests(root):
     return tests
 
 
-def top_level_tests(root, named):
-    """Tests of top_tests.txt less the performance cases, which run only when named."""
-    perf = read_tests(os.path.join(root, PERF_TESTS))
-    perf_names = {test[0] for test in perf}
-    tests = [test for test in read_tests(os.path.join(root, TOP_TESTS))
-             if test[0] not in perf_names or test[0] in named]
-    listed = {test[0] for test in tests}
-    return tests + [test for test in perf if test[0] in named and test[0] not in listed]
+def ci_names(root):
+    return [name for name, _ in read_tests(os.path.join(root, CI_TESTS))]
+
+
+def perf_names(root):
+    return {name for name, _ in read_tests(os.path.join(root, PERF_TESTS))}
+
+
+def top_level_tests(root, mode="test", named=()):
+    """Top-level tests of a run (test, regress or perf), or with named every listed test of
+    those names. A name of ci_tests.txt that no list holds is returned without plusargs, so
+    that it is reported missing."""
+    every = read_tests(os.path.join(root, TOP_TESTS))
+    listed = {name for name, _ in every}
+    every += [test for test in read_tests(os.path.join(root, PERF_TESTS)) if test[0] not in listed]
+    if named:
+        return [test for test in every if test[0] in named]
+    ci = ci_names(root)
+    if mode == "test":
+        lines = dict(every)
+        return [(name, lines[name]) if name in lines else (name, None) for name in ci]
+    source = perf_names(root) if mode == "perf" else listed
+    return [test for test in every if test[0] in source and test[0] not in ci]
+
+
+def needed_cases(tests):
+    """Names of the generated cases that these tests read."""
+    names = []
+    for _, plusargs in tests:
+        for arg in plusargs or []:
+            if arg.startswith(GENERATED_CASES):
+                name = arg[len(GENERATED_CASES):].strip("/")
+                if name not in names:
+                    names.append(name)
+    return names
 
 
 def perf_fields(text):
@@ -304,6 +338,17 @@ def build(root, bench, coverage=False, make_jobs=2):
     flags[flags.index("-j") + 1] = str(make_jobs)
     command = (["verilator"] + flags + hierarchical +
                ["--top-module", top, "-Mdir", build_dir, "-o", "V" + top] + waivers + files)
+    stamp_path = os.path.join(build_dir, "build-stamp.txt")
+    stamp = build_stamp(root, command)
+    binary = os.path.join(build_dir, "V" + top)
+    if os.path.exists(binary) and os.path.exists(stamp_path):
+        with open(stamp_path) as handle:
+            if handle.read().strip() == stamp:
+                with open(log_path, "a") as log:
+                    log.write("up to date, build skipped\n")
+                return True
+    if os.path.exists(stamp_path):
+        os.remove(stamp_path)
     timeout = int(os.environ.get("BUILD_TIMEOUT", "1800"))
     start = time.time()
     # Verilator's hierarchical build sometimes links the top before the block unit's library is
@@ -332,7 +377,36 @@ def build(root, bench, coverage=False, make_jobs=2):
     # the mutant runner starts the rows of slow builds first
     with open(os.path.join(build_dir, "build-seconds.txt"), "w") as handle:
         handle.write("%.0f\n" % (time.time() - start))
+    if result.returncode == 0:
+        with open(stamp_path, "w") as handle:
+            handle.write(stamp + "\n")
     return result.returncode == 0
+
+
+def build_stamp(root, command):
+    """Digest of a build command, the Verilator version and every file in the folders of its
+    sources and include paths, so that an unchanged build is not run again."""
+    words = list(command)
+    # the number of compile jobs does not change what is built
+    words[words.index("-j") + 1] = ""
+    digest = hashlib.sha1(" ".join(words).encode())
+    version = subprocess.run(["verilator", "--version"], stdout=subprocess.PIPE,
+                             stderr=subprocess.STDOUT)
+    digest.update(version.stdout)
+    folders = set()
+    for token in command:
+        if token.startswith("+incdir+"):
+            folders.add(os.path.join(root, token[len("+incdir+"):]))
+        elif not token.startswith(("-", "+")) and os.path.isfile(os.path.join(root, token)):
+            folders.add(os.path.dirname(os.path.join(root, token)))
+    for folder in sorted(folders):
+        for entry in sorted(os.listdir(folder)):
+            path = os.path.join(folder, entry)
+            if os.path.isfile(path):
+                digest.update(entry.encode())
+                with open(path, "rb") as handle:
+                    digest.update(handle.read())
+    return digest.hexdigest()
 
 
 def last_line(text):
@@ -345,6 +419,8 @@ def last_line(text):
 def run_test(root, bench, test, coverage=False):
     bench_name, top, _, _, build_dir = bench
     name, plusargs = test
+    if plusargs is None:
+        return "missing", 0.0, ""
     coverage = coverage and bench_name != "top_small"
     plusargs = case_args(plusargs)
     if coverage:
@@ -424,7 +500,26 @@ def build_order(selected):
     return sorted(selected, key=seconds, reverse=True)
 
 
-def run_all(root, build_root, selected, model_tests, results, jobs, coverage):
+DURATIONS = "durations.json"
+
+
+def read_durations(bench):
+    try:
+        with open(os.path.join(bench[4], DURATIONS)) as handle:
+            return json.load(handle)
+    except (OSError, ValueError):
+        return {}
+
+
+def start_order(bench, tests, long_tests):
+    """Longest tests first, by their last run time, so that no long test ends alone. A test
+    without a time starts first when it is a performance case, else in list order."""
+    seconds = read_durations(bench)
+    return sorted(tests, key=lambda test: -seconds.get(test[0], 1e9 if test[0] in long_tests
+                                                       else 0.0))
+
+
+def run_all(root, build_root, selected, model_tests, results, jobs, coverage, long_tests=()):
     """Run the model scripts and the builds side by side. The tests of a bench start as soon as
     its build is done, and the top-level tests also wait for the generated cases."""
     # the top build is on the critical path and ends last, so it may use every core
@@ -447,7 +542,7 @@ def run_all(root, build_root, selected, model_tests, results, jobs, coverage):
                                                                            tests)
 
         def start_tests(bench, tests):
-            for test in tests:
+            for test in start_order(bench, tests, long_tests):
                 pending[pool.submit(run_test, root, bench, test, coverage)] = ("test", test[0])
 
         while pending:
@@ -487,14 +582,17 @@ def run_all(root, build_root, selected, model_tests, results, jobs, coverage):
 def main():
     parser = argparse.ArgumentParser(description=__doc__,
                                      formatter_class=argparse.RawDescriptionHelpFormatter)
-    parser.add_argument("--unit", help="run only dv/unit/UNIT (or 'top')")
+    parser.add_argument("--unit", help="run only dv/unit/UNIT (or 'top', 'top_small', 'model')")
     parser.add_argument("--test", action="append", default=[],
                         help="run only the named test (repeatable)")
     parser.add_argument("--root", default=".", help="repository root (default .)")
     parser.add_argument("--build-root", help="build folder (default ROOT/build)")
     parser.add_argument("--results", help="write per-test results as JSON")
-    parser.add_argument("--perf", action="store_true",
-                        help="run the performance cases of dv/tests/perf_tests.txt")
+    mode = parser.add_mutually_exclusive_group()
+    mode.add_argument("--regress", action="store_true",
+                      help="run the top-level tests outside dv/tests/ci_tests.txt and top_small")
+    mode.add_argument("--perf", action="store_true",
+                      help="run the performance cases outside dv/tests/ci_tests.txt")
     parser.add_argument("--coverage", action="store_true",
                         help="build with line and user coverage and keep a coverage file per "
                              "test in <build dir>/coverage")
@@ -516,20 +614,24 @@ def main():
     build_rel = os.path.relpath(build_root, root)
     CASES_DIR = "+case=" + os.path.join(build_rel, "cases") + "/"
     use_compiler_cache(root)
+    run_mode = "regress" if args.regress else "perf" if args.perf else "test"
     known = {} if args.perf else read_known_failing(root)
+    small = bool(args.test) or args.regress or args.unit == "top_small"
     selected = []
-    for bench in benches(root, build_root, args.perf, small=True):
+    for bench in benches(root, build_root, small=small):
         if args.unit and bench[0] != args.unit:
             continue
-        if bench[0] == "top" and not args.perf:
-            tests = top_level_tests(root, args.test)
+        if not args.unit and not args.test and run_mode != "test" and bench[0] not in TOP_BENCHES:
+            continue
+        if bench[0] == "top":
+            tests = top_level_tests(root, run_mode, args.test)
         elif bench[0] == "top_small":
             tests = small_tests(root)
         else:
             tests = read_tests(os.path.join(root, bench[3]))
         if args.test:
             tests = [test for test in tests if test[0] in args.test]
-        if args.unit or tests:
+        if args.unit or tests or (bench[0] == "top" and not args.test):
             selected.append((bench, tests))
     if args.unit and not selected and args.unit != "model":
         print("no testbench named %s" % args.unit)
@@ -539,18 +641,28 @@ def main():
 
     results = {}
     model_tests = []
-    if not args.test and not args.perf and args.unit in (None, "model"):
+    if not args.test and run_mode == "test" and args.unit in (None, "model"):
         model_tests.append(("model_self_check",
                             ["dv/model/check_model.py", os.path.join(build_rel, "model", "cases")]))
-    if any(bench[0] in TOP_BENCHES for bench, _ in selected):
-        perf_names = {t[0] for t in read_tests(os.path.join(root, PERF_TESTS))}
-        needs_perf = args.perf or bool(perf_names & set(args.test))
+    long_tests = perf_names(root)
+    top_tests = [test for bench, tests in selected if bench[0] in TOP_BENCHES for test in tests]
+    cases = needed_cases(top_tests)
+    if cases:
         model_tests.append(("model_gen_cases",
-                            ["dv/model/gen_cases.py", "--out", os.path.join(build_rel, "cases")] +
-                            (["--perf"] if needs_perf else [])))
-    run_all(root, build_root, selected, model_tests, results, jobs_from_env(), args.coverage)
+                            ["dv/model/gen_cases.py", "--out", os.path.join(build_rel, "cases"),
+                             "--only", ",".join(cases)]))
+    run_all(root, build_root, selected, model_tests, results, jobs_from_env(), args.coverage,
+            long_tests)
     for name in sorted(missing):
         results[name] = ("missing", 0.0, "")
+
+    # a passing test of the performance list also needs every figure at its requirement
+    for bench, tests in selected:
+        for test in tests:
+            if test[0] in long_tests and results[test[0]][0] == "pass" and \
+                    not perf_report(root, test, results[test[0]][2]):
+                results[test[0]] = ("perf_miss",) + tuple(results[test[0]][1:])
+                known.pop(test[0], None)
 
     passed = failed = known_failing = 0
     names = [name for name, _ in model_tests]
@@ -568,21 +680,19 @@ def main():
             print("FAIL        %-40s %-11s %6.1f s  %s" %
                   (name, status, seconds, os.path.relpath(log_path, root) if log_path else ""))
     failed += sum(1 for key in results if key.endswith(":(none)"))
-    if args.perf:
-        for bench, tests in selected:
-            for test in tests:
-                if not perf_report(root, test, results[test[0]][2]) and \
-                        results[test[0]][0] == "pass":
-                    passed -= 1
-                    failed += 1
     if args.results:
         with open(args.results, "w") as handle:
             json.dump({name: value[0] for name, value in results.items()}, handle, indent=1)
     for bench, tests in selected:
         os.makedirs(bench[4], exist_ok=True)
-        summary = "perf-results.json" if args.perf else "results.json"
+        summary = "%s-results.json" % run_mode if bench[0] == "top" else "results.json"
         with open(os.path.join(bench[4], summary), "w") as handle:
             json.dump({t[0]: results[t[0]][0] for t in tests if t[0] in results}, handle, indent=1)
+        seconds = read_durations(bench)
+        seconds.update({t[0]: round(results[t[0]][1], 1) for t in tests
+                        if t[0] in results and results[t[0]][0] == "pass"})
+        with open(os.path.join(bench[4], DURATIONS), "w") as handle:
+            json.dump(seconds, handle, indent=1, sort_keys=True)
     if known_failing:
         print("%d known failing" % known_failing)
     print("%d passed, %d failed" % (passed, failed))

@@ -787,12 +787,28 @@ def write_lists(folder, names, perf_names, variants):
 _SHARED = {}
 
 
+class Unwanted(Exception):
+    pass
+
+
+def _wanted_only(init):
+    # a maker of a case outside --only stops at its Case, before its model runs
+    def checked(self, name, *args, **kwargs):
+        if _SHARED.get("only") and name not in _SHARED["only"]:
+            raise Unwanted(name)
+        init(self, name, *args, **kwargs)
+    return checked
+
+
 def _share(makers, only, out):
     _SHARED.update(makers=makers, only=only, out=out)
 
 
 def _make(index):
-    case = _SHARED["makers"][index]()
+    try:
+        case = _SHARED["makers"][index]()
+    except Unwanted as unwanted:
+        return unwanted.args[0], False
     if _SHARED["only"] and case.name not in _SHARED["only"]:
         return case.name, False
     case.write(_SHARED["out"])
@@ -803,7 +819,8 @@ def main():
     parser = argparse.ArgumentParser(description="write top-level cases")
     parser.add_argument("--out", default="build/cases")
     parser.add_argument("--perf", action="store_true", help="also write the performance cases")
-    parser.add_argument("--only", default=None, help="comma-separated case names")
+    parser.add_argument("--only", default=None,
+                        help="comma-separated case names, of either list; no other case is made")
     parser.add_argument("--lists", default=None,
                         help="folder for top_tests.txt and perf_tests.txt "
                              "(implies every case)")
@@ -813,9 +830,11 @@ def main():
     import gen_cover
     import gen_spgemm
     import gen_stream
+    only = set(args.only.split(",")) if args.only else None
+    Case.__init__ = _wanted_only(Case.__init__)
     makers = list(spmv_cases()) + list(queue_cases())
     perf = []
-    if args.perf or args.lists:
+    if args.perf or args.lists or only:
         makers.append(case_perf)
         perf.append(gen_spgemm.case_spgemm_perf)
         perf += list(gen_commands.perf_cases())
@@ -824,7 +843,6 @@ def main():
     makers += list(gen_commands.command_cases())
     makers += list(gen_cover.cover_cases())
     makers += list(gen_stream.stream_cases())
-    only = set(args.only.split(",")) if args.only else None
     names, perf_names, written = [], [], 0
     start = time.time()
     everything = makers + perf
@@ -841,6 +859,8 @@ def main():
             written += was_written
     every = names + perf_names
     assert len(set(every)) == len(every), "case names repeat"
+    unknown = sorted((only or set()) - set(every))
+    assert not unknown, "no case named %s" % " ".join(unknown)
     if args.lists:
         write_lists(args.lists, names, perf_names,
                     gen_spgemm.SPGEMM_VARIANTS + gen_commands.COMMAND_VARIANTS +
