@@ -21,13 +21,18 @@ Continuous integration runs ``make lint elab test coverage mutants formal`` thro
      - Yosys reads the design and finds no latch, combinational loop, undriven or multiply driven net
      - ``build/elab/<top>.log``
    * - ``test``
-     - every unit testbench and the top-level tests, from random initial state with assertions on
+     - every unit testbench, the model self-check and the top-level CI set with the three
+       performance targets, from random initial state with assertions on
      - ``build/unit-<name>/``, ``build/top/``
    * - ``test-unit UNIT=<name>``
-     - the tests of one unit testbench (``top`` for the top level)
+     - the tests of one unit testbench (``top`` for the CI set of the top level)
      - as ``test``
+   * - ``regress``
+     - the top-level tests outside the CI set, and the top-level tests at the reduced
+       configuration, run outside CI
+     - ``build/top/``, ``build/top-small/``
    * - ``perf``
-     - the performance cases of ``dv/tests/perf_tests.txt``, run outside CI, each figure beside its
+     - the long performance cases outside the CI set, run outside CI, each figure beside its
        requirement
      - ``build/top/``
    * - ``coverage``
@@ -125,16 +130,52 @@ assignment in the RTL is reported as an undriven bit. When
 Tests
 -----
 
-``dv/run_tests.py`` builds every testbench once and runs its tests in parallel. Builds, tests and
-the model scripts share one pool of ``TEST_JOBS`` workers (else make's ``-j``, else 2). The top-level
-build starts first, then the unit builds by their last build time, and the model's self-check and
-case generator run beside them. The tests of a testbench start as soon as its build ends, and the
-top-level tests also wait for the generated cases. ``make test`` adds ``--coverage`` (see the
-Coverage section of the verification document).
+``dv/run_tests.py`` builds every testbench of a target once and runs its tests in parallel.
+Builds, tests and the model scripts share one pool of ``TEST_JOBS`` workers (else make's ``-j``,
+else 2). The top-level build starts first, then the unit builds by their last build time, and the
+model's self-check and case generator run beside them. The tests of a testbench start as soon as
+its build ends, longest first by the times of their last passing run
+(``build/<bench>/durations.json``), and the top-level tests also wait for the generated cases. The
+case generator writes only the cases that the selected tests read (``gen_cases.py --only``), so a
+case outside the run costs nothing. ``make test`` adds ``--coverage`` (see the Coverage section
+of the verification document).
+
+The top-level tests are the lines of ``dv/tests/top_tests.txt`` and ``dv/tests/perf_tests.txt``.
+Three targets divide them, and no test runs in two of them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Top-level tests
+     - Build
+   * - ``make test`` (CI)
+     - the tests named in ``dv/tests/ci_tests.txt``, with their lines taken from either list, as
+       well as every unit testbench and the model self-check
+     - default configuration with coverage
+   * - ``make regress``
+     - every other line of ``top_tests.txt``, and the tests of ``dv/tests/top_small_tests.txt`` at
+       ``irz_pkg::IrzTestCfg`` as ``small_<name>``
+     - default and reduced configuration, without coverage
+   * - ``make perf``
+     - every other line of ``perf_tests.txt``
+     - default configuration, without coverage
+
+``ci_tests.txt`` holds test names only, in groups, and the comment above each group says what it
+covers. A name that neither list holds fails ``make test``. A test added to ``top_tests.txt``
+runs in ``make regress`` until it is named in ``ci_tests.txt``. The CI set takes every command in
+every type, every status code that can reach a record, every reset case and the covering test of
+every design review row that the top level runs (the test plan of the verification document marks
+them). ``dv/run_tests.py --test <name>`` finds a test of any list and testbench, which is how the
+mutant runner starts the test that must catch a mutant.
 
 When ``ccache`` is installed, Verilator's makefiles compile through it, with the cache in
 ``build/ccache``. Sources are named relative to the repository root, so a mutant copy generates
-the same C++ as the repository for every unchanged module and only the mutated code is compiled.
+the same C++ as the repository for every unchanged module and only the mutated code is compiled. A
+successful build leaves ``build-stamp.txt``, a digest of the Verilator command, the Verilator
+version and every file in the folders of its sources and include paths. A build whose digest is
+unchanged is skipped, so ``make perf`` after ``make regress`` reuses its top-level build. A change
+of ``TEST_JOBS`` alone does not rebuild.
 
 .. list-table::
    :header-rows: 1
@@ -150,7 +191,11 @@ the same C++ as the repository for every unchanged module and only the mutated c
    * - top level
      - ``dv/tb/files.f``
      - ``irz_tb``
-     - ``dv/tests/top_tests.txt``
+     - ``dv/tests/top_tests.txt``, ``dv/tests/perf_tests.txt``
+   * - top level, reduced configuration (``top_small``)
+     - ``dv/tb/files.f`` with ``+define+IRZ_TEST_CFG``
+     - ``irz_tb``
+     - ``dv/tests/top_small_tests.txt``
 
 A file list may nest other lists with ``-f`` and may hold ``+incdir+`` and ``+define+`` entries.
 ``rtl/common.f`` is always read first and a file named twice is read once. The build is
@@ -161,9 +206,9 @@ coverage point tables) is not optimized, because the coverage table of the top-l
 took more than 20 minutes to compile at ``-O1``. Unit testbenches add ``--output-split-cfuncs
 1000``, which cuts their compile time by about a fifth at the same simulation speed, and the
 top-level build, which ends last, compiles with ``TEST_JOBS`` jobs. A run with ``TEST_JOBS=1``, as
-in every mutant copy, compiles one file at a time. Warnings are printed but do not
-stop a test build, because ``make lint`` is the check that enforces them on the RTL. The top-level build adds ``--hierarchical``, so the block
-unit is verilated once for its four instances.
+in every mutant copy, compiles one file at a time. Warnings are printed but do not stop a test
+build, because ``make lint`` is the check that enforces them on the RTL. The top-level build adds
+``--hierarchical``, so the block unit is verilated once for its four instances.
 
 A test line is a name followed by plusargs. The simulation runs in the repository root with
 ``+verilator+rand+reset+2`` and ``+verilator+seed+N``, where N is taken from the test's
@@ -181,20 +226,22 @@ summary line, and do not fail the target.
 Performance cases
 ~~~~~~~~~~~~~~~~~
 
-``dv/tests/perf_tests.txt`` lists the long performance cases of the top-level testbench, in the
-format of ``dv/tests/top_tests.txt``. ``make perf`` runs them and leaves them out of ``make test``.
-A case listed there is still found when ``dv/run_tests.py`` is given its name with ``--test``, so a
-mutant can use it as its catching test. Each case prints one line per measured figure:
+``dv/tests/perf_tests.txt`` lists the performance cases of the top-level testbench, in the format
+of ``dv/tests/top_tests.txt``. The three targets of the requirements (``spmv_perf_fp32_8192``,
+``spgemm_perf_fp32_banded_4096`` and ``convert_perf_fp32_8192``) are in the CI set and run in
+``make test``, on the coverage build, whose cycle counts are those of any other build. The long
+cases (FP64 CONVERT, DOT, AXPY and the long command streams) run in ``make perf``. Each case prints
+one line per measured figure:
 
 .. code-block:: text
 
    PERF <name> cycles=<n> <counter>=<n> ... ratio=<fraction> [target=<percent>]
 
-``make perf`` reports every such line as ``MET`` or ``MISS`` with the ratio in percent beside its
-requirement. The requirement is the line's ``target`` field when it has one, and otherwise the
-last field of the ``perf_end <name>`` action of the case script. The target fails when a case
-fails, when a figure misses its requirement or when a case prints no ``PERF`` line.
-``dv/tests/known_failing.txt`` does not apply to this target.
+Every such line is reported as ``MET`` or ``MISS`` with the ratio in percent beside its
+requirement, in whichever target the case runs. The requirement is the line's ``target`` field when
+it has one, and otherwise the last field of the ``perf_end <name>`` action of the case script. A
+case whose simulation passes fails when a figure misses its requirement or when it prints no
+``PERF`` line, and ``dv/tests/known_failing.txt`` does not excuse it.
 
 The common cells have two testbenches. ``common`` runs both flop FIFOs (depth 1 and 5), both RAM
 FIFOs (depth 16 and 6), the skid buffer, the reset synchronizer, both arbiters and the RAM wrappers
@@ -1706,5 +1753,5 @@ puts it first on the path. It sets ``TMPDIR=/tmp``, and a temporary ``HOME`` whe
 empty or not writable. ``elab`` starts first in the background, because it runs on one core for
 most of its time. ``lint``, ``test``, ``coverage``, ``mutants`` and ``formal`` then run one after the
 other, so every target reports even after a failure, and the run ends with the sum of their summary
-lines. A target that ends without a summary line counts as one failure. ``make perf`` is not part of
-CI.
+lines. A target that ends without a summary line counts as one failure. ``make regress`` and
+``make perf`` are not part of CI.

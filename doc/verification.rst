@@ -262,8 +262,8 @@ Running
      +case=dv/tests/cases/reg_reset +seed=101
 
 Each line of ``dv/tests/top_tests.txt`` is a test name followed by its plusargs. The performance
-cases of SPGEMM are listed in ``dv/tests/perf_tests.txt`` in the same form. The memory and watchdog
-settings are plusargs.
+cases are listed in ``dv/tests/perf_tests.txt`` in the same form. The memory and watchdog settings
+are plusargs.
 
 .. list-table::
    :header-rows: 1
@@ -316,7 +316,73 @@ Test plan
 
 Directed cases written from the interface specification sit in ``dv/tests/cases``. Cases generated
 by the reference model are written to ``build/cases`` at test time. Both are listed in
-``dv/tests/top_tests.txt``.
+``dv/tests/top_tests.txt``, and the performance cases in ``dv/tests/perf_tests.txt``.
+
+CI runs a fixed set of 162 of these tests, named in ``dv/tests/ci_tests.txt`` (``make test``).
+The set is chosen so that it still runs every command in every type, every status that can reach a
+record, every reset case, the covering test of every design review row that runs at the top level,
+and every cover point below. The other 334 lines of ``top_tests.txt`` and the 26 tests at the
+reduced configuration run in ``make regress``, and the 18 long cases of ``perf_tests.txt`` outside
+the set in ``make perf``. Neither of the two runs in CI.
+
+.. list-table:: CI set
+   :header-rows: 1
+   :widths: 62 10 28
+
+   * - Group
+     - Tests
+     - Left to ``make regress``
+   * - register reset values, APB errors, rings and the abort during the descriptor check
+       (``tb_*``, ``reg_reset_global_all``)
+     - 5
+     -
+   * - SPMV in every type, the hand-worked cases, beta of either sign, edge blocks, empty rows, no
+       blocks, INT8 wrap, special values and indices near 2^31
+     - 21
+     - the other dimensions, special values and high indices, every ``spmv_one_block_*``,
+       ``spmv_dense_*`` and ``spmv_long_rows_*``
+   * - SPMV errors: each BAD_ROWPTR and BAD_COLIDX cause, BAD_DESCRIPTOR, SLVERR and DECERR reads,
+       data and record write errors, masked interrupt
+     - 11
+     -
+   * - queues: weights, weight change while pending, abort of running, pending and halted queues,
+       abort racing a record, full rings and completion rings (R5, R11, Q1, Q2)
+     - 13
+     - ``queue_disable_pending``
+   * - reset in mid-traffic with reads, data writes and records in flight
+     - 4
+     -
+   * - SPGEMM and SYMBOLIC in every type, cancellation, zero blocks, cap and OVERFLOW, banded, k-group
+       split, indices near 2^31
+     - 17
+     - most random sizes, cap cases and zero-block types
+   * - SPGEMM review rows: window extents (R1), long rows (R2), panels (R3), SLVERR beside an abort
+       (R5), B faults (R12), SYMBOLIC type (R14), empty windows (R15) and may-read beats (R16)
+     - 22
+     - the other window pairs, extents, long rows, B faults and ``_fastmem`` forms
+   * - CONVERT in both directions and every type, zero blocks, empty rows, cap, bad metadata, read
+       error and abort
+     - 19
+     - most shapes, high indices and metadata faults
+   * - DOT and AXPY in every type, partial beats, flags, read error and aborts
+     - 14
+     - most lengths and special values
+   * - SPMM in every type, clipped outputs (R4), beta zero, empty rows, multi-panel rows (P4), errors
+     - 12
+     - most shapes and panel cases
+   * - descriptor check of every command, and outputs that end inside a beat
+     - 9
+     -
+   * - stalls, memory without latency, bursts without interleaving and slow write responses
+     - 9
+     - the other ``*_stall*``, ``*_fastmem``, ``*_nointerleave`` and ``*_slowwrite`` forms
+   * - command streams ``stream_mixed_a``, ``stream_errors_a`` and ``stream_aborts_a``
+     - 3
+     - ``stream_mixed_b``
+   * - the three performance targets, which fail ``make test`` below their requirements (R6 to R9,
+       R13, R17)
+     - 3
+     -
 
 .. list-table:: Directed cases
    :header-rows: 1
@@ -443,7 +509,7 @@ so the block units were 74.7% busy against the 70% target.
        beats 200 and 550, which may be read (OK with the full output, or READ_ERROR). Each runs with
        the default memory and with one that answers at once.
      - R16
-   * - ``spgemm_perf_fp32_banded_4096`` (``dv/tests/perf_tests.txt``)
+   * - ``spgemm_perf_fp32_banded_4096`` (``dv/tests/perf_tests.txt``, run by ``make test``)
      - A times A for a 4,096-square ``scipy.sparse.diags`` matrix with 32 diagonals, without ready
        stalls. PERF_BUSY must equal the number of block products, and the block units must be at
        least 70% busy (PERF_BUSY / (4 PERF_CYCLES)).
@@ -538,11 +604,12 @@ free which of several errors is reported. ``<type>`` stands for fp64, fp32, bf16
    * - ``spmm_<type>_read_error_b``, ``spmm_<type>_abort``
      - SLVERR on a row of B that A references, abort in mid-command
 
-The performance list (``make perf``) holds ``convert_perf_fp32_8192`` and ``convert_perf_fp64_8192``
-(CONVERT CSR to BCSR4 on the SPMV matrix of the requirements, nonzeros per PERF_CYCLES, FP32
-required at 1.0 and FP64 reported), and the long correctness cases ``dot_perf_fp32_1048579``,
-``axpy_<type>_1048579`` (FP64, FP32, BF16) and ``dot_int8_131075_wrap``, which take minutes to tens of
-minutes of simulation and so run outside CI.
+The performance list holds ``convert_perf_fp32_8192`` and ``convert_perf_fp64_8192`` (CONVERT CSR
+to BCSR4 on the SPMV matrix of the requirements, nonzeros per PERF_CYCLES, FP32 required at 1.0
+and FP64 reported), and the long correctness cases ``dot_perf_fp32_1048579``,
+``axpy_<type>_1048579`` (FP64, FP32, BF16) and ``dot_int8_131075_wrap``. The FP32 CONVERT case
+runs in ``make test``. The others take minutes to tens of minutes of simulation and so run in
+``make perf``, outside CI.
 
 Descriptor check and write addresses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -623,27 +690,27 @@ performance list must print a ``PERF`` line. The figure is the length of the str
      - Seeds
      - Commands
      - Memory
-     - List
+     - Target
    * - ``stream_mixed_a``, ``stream_mixed_b``
      - 7101, 7102
      - 36, 32
      - default, and R bursts without interleaving with 400 cycles of jitter
-     - ``top_tests.txt``
+     - ``make test`` (a), ``make regress`` (b)
    * - ``stream_errors_a``
      - 7103
      - 34, a quarter of them with a read error and a tenth with a write error
      - no latency
-     - ``top_tests.txt``
+     - ``make test``
    * - ``stream_aborts_a``
      - 7104
      - 32, with twice the usual rate of aborts
      - slow write responses (400 plus up to 300 cycles)
-     - ``top_tests.txt``
+     - ``make test``
    * - ``stream_long_a`` to ``stream_long_l``
      - 7200 to 7211
      - 80 each
      - the four timings above in turn, and 1,000 cycles of read latency with 500 of jitter
-     - ``perf_tests.txt``
+     - ``make perf``
 
 The four streams of the test list passed in 14 to 95 seconds of simulation each, and the twelve of
 the performance list in 25 to 710 seconds (about 28,000 to 350,000 cycles), with two simulations
@@ -846,12 +913,13 @@ Coverage
 
 Code coverage is collected by Verilator during ``make test``. Every testbench is built with
 ``--coverage-line --coverage-user``, and each test writes its own coverage file to
-``<build dir>/coverage/<test>.dat``. ``make coverage`` merges the files of every test of that
-regression, unit and top-level, with ``verilator_coverage``, counts the points that lie in ``rtl/``
-and compares the totals with the requirement. The merged file (``build/coverage/merged.dat``) and
-the list of missed points (``build/coverage/misses.txt``) are kept, and annotated sources can be
-produced from the merged file with ``verilator_coverage --annotate``. ``make perf`` builds without
-coverage, so its cycle counts are not affected.
+``<build dir>/coverage/<test>.dat``. ``make coverage`` merges the files of every test of
+``make test``, the unit tests and the CI set of the top level, with ``verilator_coverage``, counts
+the points that lie in ``rtl/`` and compares the totals with the requirement. The tests of
+``make regress`` and ``make perf`` are not counted, and those targets build without coverage. The
+merged file (``build/coverage/merged.dat``) and the list of missed points
+(``build/coverage/misses.txt``) are kept, and annotated sources can be produced from the merged
+file with ``verilator_coverage --annotate``.
 
 Coverage is taken from the test regression itself because a second regression would not fit in
 the CI time. Instrumentation makes the generated C++ of the top-level testbench about 40% larger.
