@@ -989,10 +989,11 @@ as one failure. A miss whose name (``coverage_line``, ``coverage_branch``, the c
 test) is listed in ``dv/tests/known_failing.txt`` is printed as KNOWN-FAIL and does not fail the
 target, in the same way as a known failing test.
 
-The regression of ``make test`` (19 unit testbenches with 320 tests, the model self-check and case
-generation, 493 top-level cases and 26 at ``IrzTestCfg``, 841 passed) reached 99.7% of 6,439 lines
-and 99.2% of 2,808 branches in ``rtl/``, against the requirement of 90% (``make coverage``), and hit
-all 191 cover points. The four ``cp_rd<p>_ids_128`` points were removed before that run, because no
+The tests of ``make test`` (19 unit testbenches with 320 tests, the model self-check and case
+generation, and the 162 top-level tests of the CI set) reached 99.7% of 6,441 lines and 99.2% of
+2,808 branches in ``rtl/``, against the requirement of 90% (``make coverage``), and hit all 191
+cover points. Six command-processor unit tests failed in that run and left no coverage file, and
+``make coverage`` counted each of them as a failure. The four ``cp_rd<p>_ids_128`` points were removed before that run, because no
 command can hold every read ID of a port (doc/known_issues.rst, Read IDs held per port), and the
 four ``cp_rd<p>_id_reuse_close`` points were added. At 3,000 cycles of read latency
 (``+rd_latency=3000``) ``spmv_beta_fp32_slow_memory`` holds 111 to 115 bursts per port, as the read
