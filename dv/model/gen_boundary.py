@@ -31,16 +31,7 @@ ID_VALUE = 0x495A0100
 SWEEP_OFFSETS = range(41)
 PENDING_OFFSETS = range(9)
 
-# every reset case checks the ports up to the fourth edge after rst_ni rises
-PLUSARGS = {
-    "reset_release_ports": "+release_check=1",
-    "reset_mid_spmm": "+release_check=1",
-    "reset_mid_symbolic": "+release_check=1",
-    "reset_mid_convert_csr_bcsr4": "+release_check=1",
-    "reset_mid_convert_bcsr4_csr": "+release_check=1",
-    "reset_mid_dot": "+release_check=1",
-    "reset_mid_axpy": "+release_check=1",
-}
+PLUSARGS = {}
 
 
 def boundary_case(name, seed):

@@ -6,14 +6,12 @@ module irz_tb;
   localparam int unsigned NumRd = 4;
   localparam int unsigned NumWr = 2;
   localparam int unsigned ReleaseEdges = 4;
-  localparam int unsigned OldReleaseEdges = 3;
 
   logic clk;
   logic rst_n;
   logic guard;
   logic active;
   logic [2:0] release_count;
-  bit release_check;
 
   apb_req_t apb_req;
   apb_rsp_t apb_rsp;
@@ -50,13 +48,6 @@ module irz_tb;
 
   assign guard  = !rst_n || release_count != 3'(ReleaseEdges);
   assign active = !guard;
-
-  // the quiet check reaches the fourth edge only with +release_check=1, so that a design that
-  // still leaves reset one edge early passes the cases that do not ask for it
-  initial begin
-    release_check = 1'b0;
-    void'($value$plusargs("release_check=%d", release_check));
-  end
 
   irz_spgemm_top #(
       .Cfg(`ifdef IRZ_TEST_CFG IrzTestCfg `else IrzDefaultCfg `endif),
@@ -145,7 +136,7 @@ module irz_tb;
   endfunction
 
   always @(posedge clk) begin
-    if (guard && cycle > 2 && (release_check || release_count < 3'(OldReleaseEdges))) begin
+    if (guard && cycle > 2) begin
       for (int p = 0; p < int'(NumRd); p++) begin
         if (rd_req[p].ar_valid !== 1'b0 || rd_req[p].r_ready !== 1'b0) begin
           fail($sformatf(
