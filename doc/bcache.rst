@@ -71,7 +71,7 @@ rising edges after ``rst_ni`` rises, and every flop of the cache is reset by the
 ``cmd_start_i``, ``cmd_i`` and ``kill_i`` pass a boundary register (``irz_cmd_reg``), and all logic
 inside uses its outputs. The cache therefore acts on a start or a kill one cycle after the command
 processor raises it, in the same cycle as every other unit. The bcol stream enters through a
-full-rate registered valid/ready stage (``irz_meta_skid``), so ``bcol_valid_i`` reaches neither
+full-rate registered valid/ready stage (``irz_skid_flush``), so ``bcol_valid_i`` reaches neither
 ``fill_rd_rsp_ready_o`` nor ``bcol_ready_o``. The one combinational path from an input to an output
 runs from ``fill_rd_rsp_valid_i`` to ``fill_rd_rsp_ready_o`` of the same channel.
 

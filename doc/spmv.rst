@@ -19,8 +19,6 @@ Structure
    * - irz_meta_fetch
      - top of the fetcher, reset stage, command boundary register, index request and beat stages,
        error merge and idle
-   * - irz_meta_skid
-     - registered valid/ready stage with flush, also used by the B cache
    * - irz_meta_rowptr
      - row pointer stream (RdMetaRow), checks and row records
    * - irz_meta_colidx
@@ -353,7 +351,7 @@ and the k-merge included, is reset by the staged reset. ``cmd_start_i``, ``cmd_i
 pass a boundary register (irz_cmd_reg), and all logic inside uses its outputs, so the fetcher acts
 on a start or a kill one cycle after the command processor raises it and reports idle from the
 second cycle after ``kill_i`` rises. The index requests and the index beats each pass a full-rate
-registered stage (irz_meta_skid) that a start or kill empties, because the contexts sit on one side
+registered stage (irz_skid_flush) that a start or kill empties, because the contexts sit on one side
 and the read engine on the other. No request is taken in the cycle after ``cmd_start_i``. No output
 depends combinationally on an input port.
 

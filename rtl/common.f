@@ -6,6 +6,7 @@ rtl/common/irz_ram_sp.sv
 rtl/common/irz_ram_1r1w.sv
 rtl/common/irz_fifo.sv
 rtl/common/irz_fifo_ram.sv
+rtl/common/irz_skid_flush.sv
 rtl/common/irz_skid.sv
 rtl/common/irz_rr_arb.sv
 rtl/common/irz_wrr_arb.sv

@@ -1,4 +1,3 @@
-rtl/spmv/irz_meta_skid.sv
 rtl/spgemm/irz_bcache_pkg.sv
 rtl/spgemm/irz_bcache_tags.sv
 rtl/spgemm/irz_bcache_fill.sv

@@ -445,7 +445,7 @@ module irz_bcache #(
   );
 
   // the column stream is registered, so the fetcher's valid never reaches the fill responses
-  irz_meta_skid #(
+  irz_skid_flush #(
       .T(irz_gemm_bcol_t)
   ) u_bcol_skid (
       .clk_i      (clk_i),

@@ -1,4 +1,3 @@
-rtl/spmv/irz_meta_skid.sv
 rtl/spmv/irz_meta_rowptr.sv
 rtl/spmv/irz_meta_colidx.sv
 rtl/spgemm/irz_gemm_scan_pkg.sv

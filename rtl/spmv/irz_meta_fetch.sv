@@ -180,7 +180,7 @@ module irz_meta_fetch #(
 
   // index requests and beats are registered both ways, because the row contexts sit on one side
   // and the read engine on the other
-  irz_meta_skid #(
+  irz_skid_flush #(
       .T(irz_spmv_idx_req_t)
   ) u_idx_req_skid (
       .clk_i      (clk_i),
@@ -220,7 +220,7 @@ module irz_meta_fetch #(
       .beat_o        (idx_beat)
   );
 
-  irz_meta_skid #(
+  irz_skid_flush #(
       .T(irz_spmv_idx_beat_t)
   ) u_idx_beat_skid (
       .clk_i      (clk_i),

@@ -1,4 +1,4 @@
-module irz_meta_skid #(
+module irz_skid_flush #(
     parameter type T = logic
 ) (
     input  logic clk_i,
@@ -60,6 +60,14 @@ module irz_meta_skid #(
     @(posedge clk_i) disable iff (!rst_ni) skid_valid_q |-> main_valid_q;
   endproperty
   assert property (p_skid_only_when_main);
+
+  property p_in_hold;
+    @(posedge clk_i) disable iff (!rst_ni || flush_i)
+    in_valid_i && !in_ready_o |=> in_valid_i && $stable(
+        in_data_i
+    );
+  endproperty
+  assert property (p_in_hold);
 
   property p_out_hold;
     @(posedge clk_i) disable iff (!rst_ni || flush_i)
