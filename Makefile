@@ -28,7 +28,8 @@ help:
 	@echo "targets: lint elab test test-unit UNIT=<name> regress perf coverage mutants model synth TOP=<module> sta-top pnr [UNIT=<name>] gate clean"
 
 # each shipped build is linted by its own target, so make runs them side by side
-# every rtl source must also be unchanged by verible's default format
+# every rtl source must also be unchanged by verible's default format; verible exits 0 on a file it
+# cannot parse, so anything it prints to stderr fails the file too
 LINT_JOBS ?= $(shell nproc)
 LINT_TOPS := $(foreach b,$(LINT_BUILDS),$(firstword $(subst :, ,$(b))))
 lint_list = $(lastword $(subst :, ,$(filter $(1):%,$(LINT_BUILDS))))
@@ -48,7 +49,8 @@ lint:
 	  echo "FAIL  lint format (verible-verilog-format not found)"; fail=$$((fail + 1)); \
 	else \
 	  unformatted=$$(for file in $$(find rtl -name '*.sv' | sort); do \
-	    verible-verilog-format --verify $$file > /dev/null 2>&1 || echo $$file; \
+	    verible-verilog-format --verify $$file > /dev/null 2> $(BUILD)/lint/format.err && \
+	      [ ! -s $(BUILD)/lint/format.err ] || echo $$file; \
 	  done); \
 	  if [ -z "$$unformatted" ]; then \
 	    echo "PASS  lint format"; pass=$$((pass + 1)); \

@@ -4,20 +4,20 @@ module irz_out_asm #(
     parameter irz_pkg::irz_cfg_t Cfg = irz_pkg::IrzDefaultCfg
 ) (
     /* verilator lint_on UNUSEDPARAM */
-    input  logic                   clk_i,
-    input  logic                   rst_ni,
-    input  logic                   cmd_start_i,
-    input  irz_pkg::irz_cmd_t      cmd_i,
-    input  logic                   kill_i,
-    output logic                   idle_o,
-    input  logic                   cblk_valid_i,
-    output logic                   cblk_ready_o,
-    input  irz_pkg::irz_gemm_cblk_t cblk_i,
-    output logic                   wr_valid_o,
-    input  logic                   wr_ready_i,
-    output irz_pkg::irz_wr_beat_t  wr_o,
-    output logic [           63:0] count_o,
-    output logic                   cap_overflow_o
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           cmd_start_i,
+    input  irz_pkg::irz_cmd_t              cmd_i,
+    input  logic                           kill_i,
+    output logic                           idle_o,
+    input  logic                           cblk_valid_i,
+    output logic                           cblk_ready_o,
+    input  irz_pkg::irz_gemm_cblk_t        cblk_i,
+    output logic                           wr_valid_o,
+    input  logic                           wr_ready_i,
+    output irz_pkg::irz_wr_beat_t          wr_o,
+    output logic                    [63:0] count_o,
+    output logic                           cap_overflow_o
 );
 
   import irz_pkg::*;
@@ -38,13 +38,13 @@ module irz_out_asm #(
   } source_e;
 
   // reset stage and command boundary
-  logic                 rst_n;
-  logic                 cmd_start;
+  logic     rst_n;
+  logic     cmd_start;
   // opcode, type, cap, m and the output bases are used here
   // verilator lint_off UNUSEDSIGNAL
-  irz_cmd_t             cmd;
+  irz_cmd_t cmd;
   // verilator lint_on UNUSEDSIGNAL
-  logic                 kill;
+  logic     kill;
 
   irz_rst_stage u_rst_stage (
       .clk_i (clk_i),
@@ -64,59 +64,60 @@ module irz_out_asm #(
   );
 
   // command state
-  logic                 active_q;
-  logic                 gemm_q;
-  logic                 symbolic_q;
-  logic                 wide_q;
-  logic                 init_q;
-  logic                 finish_q;
-  logic [RowCountW-1:0] rows_q;
-  logic [RowCountW-1:0] rows_done_q;
-  logic [CountW-1:0]    count_q;
-  logic [CountW-1:0]    room_q;
-  logic                 room_left_q;
-  logic                 cap_overflow_q;
-  axi_addr_t            rowptr_addr_q;
-  axi_addr_t            colidx_addr_q;
-  axi_addr_t            value_addr_q;
+  logic                                    active_q;
+  logic                                    gemm_q;
+  logic                                    symbolic_q;
+  logic                                    wide_q;
+  logic                                    init_q;
+  logic                                    finish_q;
+  logic         [           RowCountW-1:0] rows_q;
+  logic         [           RowCountW-1:0] rows_done_q;
+  logic         [              CountW-1:0] count_q;
+  logic         [              CountW-1:0] room_q;
+  logic                                    room_left_q;
+  logic                                    cap_overflow_q;
+  axi_addr_t                               rowptr_addr_q;
+  axi_addr_t                               colidx_addr_q;
+  axi_addr_t                               value_addr_q;
 
-  logic                 is_gemm;
-  logic                 take;
-  logic                 keep;
-  logic                 need_value;
-  logic                 need_colidx;
-  logic                 need_rowptr;
-  logic                 can_take;
+  logic                                    is_gemm;
+  logic                                    take;
+  logic                                    keep;
+  logic                                    need_value;
+  logic                                    need_colidx;
+  logic                                    need_rowptr;
+  logic                                    can_take;
 
   // packers and value queue
-  logic                 rowptr_valid;
-  logic                 rowptr_ready;
-  axi_addr_t            rowptr_addr;
-  logic [63:0]          rowptr_data;
-  logic                 colidx_ready;
-  logic                 value_push_ready;
-  logic                 value_valid;
-  logic                 value_pop;
-  value_t               value_push;
-  value_t               value_head;
-  logic [$clog2(ValueDepth+1)-1:0] value_count;
-  logic                 rowptr_drained;
-  logic                 colidx_drained;
-  logic                 rowptr_beat_valid;
-  logic                 rowptr_beat_ready;
-  irz_wr_beat_t         rowptr_beat;
-  logic                 colidx_beat_valid;
-  logic                 colidx_beat_ready;
-  irz_wr_beat_t         colidx_beat;
-  logic                 value_half_q;
-  irz_wr_beat_t         value_beat;
+  logic                                    rowptr_valid;
+  logic                                    rowptr_ready;
+  axi_addr_t                               rowptr_addr;
+  logic         [                    63:0] rowptr_data;
+  logic                                    colidx_ready;
+  logic                                    value_push_ready;
+  logic                                    value_valid;
+  logic                                    value_pop;
+  value_t                                  value_push;
+  value_t                                  value_head;
+  logic         [$clog2(ValueDepth+1)-1:0] value_count;
+  logic                                    rowptr_drained;
+  logic                                    colidx_drained;
+  logic                                    rowptr_beat_valid;
+  logic                                    rowptr_beat_ready;
+  irz_wr_beat_t                            rowptr_beat;
+  logic                                    colidx_beat_valid;
+  logic                                    colidx_beat_ready;
+  irz_wr_beat_t                            colidx_beat;
+  logic                                    value_half_q;
+  irz_wr_beat_t                            value_beat;
+  logic         [           AccBlockW-1:0] value_sum;
 
   // output register
-  logic                 out_valid_q;
-  irz_wr_beat_t         out_q;
-  logic                 out_free;
-  logic                 out_load;
-  source_e              source;
+  logic                                    out_valid_q;
+  irz_wr_beat_t                            out_q;
+  logic                                    out_free;
+  logic                                    out_load;
+  source_e                                 source;
 
   assign is_gemm = (irz_opcode_e'(cmd.desc.opcode) == OpSpgemm) ||
                    (irz_opcode_e'(cmd.desc.opcode) == OpSymbolic);
@@ -252,7 +253,7 @@ module irz_out_asm #(
   // values, one or two beats per block
   assign value_push.addr = value_addr_q;
   assign value_push.wide = wide_q;
-  assign value_push.sum = cblk_i.sum;
+  assign value_push.sum  = cblk_i.sum;
 
   irz_fifo #(
       .T    (value_t),
@@ -270,13 +271,14 @@ module irz_out_asm #(
       .count_o    (value_count)
   );
 
+  assign value_sum = value_head.sum;
+
   always_comb begin
     value_beat = '0;
     value_beat.addr = value_head.addr + (value_half_q ? 64'd64 : 64'd0);
     value_beat.len = '0;
     value_beat.region = RegionOut2;
-    value_beat.data = value_half_q ? value_head.sum[AccBlockW-1:AxiDataW] :
-                                     value_head.sum[AxiDataW-1:0];
+    value_beat.data = value_half_q ? value_sum[AccBlockW-1:AxiDataW] : value_sum[AxiDataW-1:0];
     value_beat.strb = '1;
     value_beat.last = 1'b1;
   end
@@ -293,8 +295,7 @@ module irz_out_asm #(
   end
 
   assign out_free = !out_valid_q || wr_ready_i;
-  assign out_load = out_free && !kill &&
-                    (rowptr_beat_valid || colidx_beat_valid || value_valid);
+  assign out_load = out_free && !kill && (rowptr_beat_valid || colidx_beat_valid || value_valid);
   assign rowptr_beat_ready = out_load && (source == SrcRowptr);
   assign colidx_beat_ready = out_load && (source == SrcColidx);
   assign value_pop = out_load && (source == SrcValue) && (!value_head.wide || value_half_q);
@@ -355,10 +356,14 @@ module irz_out_asm #(
 
   cblk_hold_a :
   assert property (@(posedge clk_i) disable iff (!rst_n || kill)
-      cblk_valid_i && !cblk_ready_o |=> cblk_valid_i && $stable(cblk_i));
+      cblk_valid_i && !cblk_ready_o |=> cblk_valid_i && $stable(
+      cblk_i
+  ));
   wr_hold_a :
   assert property (@(posedge clk_i) disable iff (!rst_n || kill)
-      wr_valid_o && !wr_ready_i |=> wr_valid_o && $stable(wr_o));
+      wr_valid_o && !wr_ready_i |=> wr_valid_o && $stable(
+      wr_o
+  ));
   one_kind_a :
   assert property (@(posedge clk_i) disable iff (!rst_n)
       cblk_valid_i && active_q |-> cblk_i.block != cblk_i.row_end);
@@ -369,11 +374,13 @@ module irz_out_asm #(
   assert property (@(posedge clk_i) disable iff (!rst_n || kill)
       take && cblk_i.block && row_open_q |-> cblk_i.col > last_col_q);
   no_rows_past_end_a :
-  assert property (@(posedge clk_i) disable iff (!rst_n || kill)
-      take |-> rows_done_q < rows_q);
+  assert property (@(posedge clk_i) disable iff (!rst_n || kill) take |-> rows_done_q < rows_q);
   rowptr_never_decreases_a :
-  assert property (@(posedge clk_i) disable iff (!rst_n || kill)
-      !$past(cmd_start) |-> count_q >= $past(count_q));
+  assert property (@(posedge clk_i) disable iff (!rst_n || kill) !$past(
+      cmd_start
+  ) |-> count_q >= $past(
+      count_q
+  ));
   // the command register takes the next command a cycle before the count clears
   cap_overflow_matches_count_a :
   assert property (@(posedge clk_i) disable iff (!rst_n || cmd_start)
