@@ -704,6 +704,28 @@ The units above, with four SpMV units, four block units and the array level, sum
 11,455,000 cells and 1,833,000 um2. The SpMV path is taken by its modules, and its own logic (two
 round-robin arbiters and the connections) has no run of its own.
 
+Timing of the whole top
+-----------------------
+
+Each unit is synthesized and timed alone with budgets on its ports, so ``make sta-top`` times the
+paths between units. It takes the top at ``IrzTestCfg`` from the parts of the gate-level synthesis
+(Synthesis by parts, below), which keep every unit as a module of its own, and the block array as the
+timing model that ``syn/arith/block_array.sh`` writes from its own synthesis (``write_timing_model``
+of OpenSTA), because its four block units map to about 5.4 million cells. OpenSTA reads the netlists
+and the models and times the top at the slow corner against ``syn/constraint.sdc``, the constraints
+of the layout flow. ``STA_REUSE=1`` keeps netlists that are already built.
+
+``syn/sta_top.tcl`` reports the worst path overall and the worst path that crosses the boundary of
+a unit, that is a path through any port of an instance of the top other than its clock and reset.
+It also lists every path that enters a unit and leaves it again between two other units, which the
+unit boundaries must not allow. A path from or to a top port is listed apart, because the memory or
+host stands behind it. The target fails on a negative slack, on any such path between units, and on
+a report that lacks one of its lines.
+
+Before placement the staged reset of a unit is one unbuffered net to every flop of the unit, so the
+timing reports of synthesis (``make synth``, the block array and ``make sta-top``) take paths from
+the reset stages as false paths. The layout buffers that net and times it with the other paths.
+
 Layout
 ------
 
