@@ -63,6 +63,10 @@ ascending k, round-to-nearest-even), so they never depend on memory timing.
   engine with output-region checks that let no AW leave outside its region, and a separate
   completion-record channel.
 - Block multiply array with FP32, FP64, BF16 and INT8 lanes.
+- A reset stage in every unit, so all units leave reset on the same edge, and a register at every
+  unit's boundary for the command start, the command fields and kill. No combinational path runs
+  from one unit through another to a third, and the command processor counts these registers
+  before it trusts the units' idle.
 
 Every opcode of the specification is present. See `doc/known_issues.rst` for missed targets and
 weaknesses.
@@ -89,9 +93,17 @@ weaknesses.
 make lint elab test coverage mutants formal
 ```
 
-`.ci/run` installs what these targets need and runs the same command.
+`.ci/run` installs what these targets need and runs the same command. `make test` runs the unit
+testbenches, the model self-check and a fixed set of top-level cases (dv/tests/ci_tests.txt) that
+exercises every command, type, error code, reset case and design review row, and it measures the
+three stated targets and fails when one is missed. The rest runs outside CI, before each release:
 
-`make perf` runs the performance cases outside CI and prints each figure beside its requirement.
+| target | what it runs |
+|---|---|
+| `make regress` | the other top-level cases of dv/tests/top_tests.txt and the cases at `IrzTestCfg` |
+| `make perf` | the long performance cases (FP64 CONVERT, DOT, AXPY, long command streams), each figure beside its requirement |
+| `make sta-top` | timing of the whole top across its units (doc/flow.rst) |
+| `make synth`, `make pnr`, `make gate`, `make model` | synthesis, layout, gate-level checks and the Murphi models |
 
 ## Measured results
 
@@ -99,9 +111,9 @@ Each figure names the make target that measured it. Targets are those of the req
 
 | figure | result | target | measured by |
 |---|---|---|---|
-| SPMV FP32, 8,192 square, density 0.5%, useful read beats over 4 x cycles | 83.0% (103,695 cycles) | at least 80% | `make perf` (test `spmv_perf_fp32_8192`, which also prints the stall counts of each SpMV unit) |
-| SPGEMM FP32, A x A, banded 4,096 square with 32 diagonals, block units busy (PERF_BUSY / 4 PERF_CYCLES) | 74.7% (27,672 cycles) | at least 70% | `make perf` (test `spgemm_perf_fp32_banded_4096`) |
-| CONVERT CSR to BCSR4, FP32, SPMV matrix (335,544 nonzeros), nonzeros per cycle | 1.021 (328,609 cycles) | at least 1 | `make perf` (test `convert_perf_fp32_8192`) |
+| SPMV FP32, 8,192 square, density 0.5%, useful read beats over 4 x cycles | 82.8% (103,919 cycles) | at least 80% | `make test` (test `spmv_perf_fp32_8192`, which also prints the stall counts of each SpMV unit) |
+| SPGEMM FP32, A x A, banded 4,096 square with 32 diagonals, block units busy (PERF_BUSY / 4 PERF_CYCLES) | 75.0% (27,536 cycles) | at least 70% | `make test` (test `spgemm_perf_fp32_banded_4096`) |
+| CONVERT CSR to BCSR4, FP32, SPMV matrix (335,544 nonzeros), nonzeros per cycle | 1.021 (328,599 cycles) | at least 1 | `make test` (test `convert_perf_fp32_8192`) |
 | CONVERT CSR to BCSR4, FP64, same matrix | 1.004 (334,328 cycles) | reported beside the FP32 figure | `make perf` (test `convert_perf_fp64_8192`) |
 | AXPY FP32, 2^20 + 3 elements, elements per cycle | 15.8 (66,299 cycles) | one beat of x and y per cycle (16) | `make perf` (test `axpy_fp32_1048579`) |
 | DOT FP32, 2^20 + 3 elements, elements per cycle | 0.333 (3,146,232 cycles) | the sum path (one per 3 cycles) | `make perf` (test `dot_perf_fp32_1048579`) |
