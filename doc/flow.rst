@@ -854,7 +854,7 @@ by the cell count, for four cores, and at least 10 minutes.
      - 80
      - 34,889
      - 2.5 h
-     - not yet run
+     - laid out
    * - ``irz_scale``
      - ``spmm_out_pack_send``
      - 1
@@ -1523,6 +1523,14 @@ every check with 6.6 ps of hold slack at BC.
      - 0
      - 0
      - 82 min
+   * - ``fma_fp64``
+     - 36,882
+     - 4,475.8
+     - +596.5, +1,471.3
+     - +23.2, +19.4
+     - 0
+     - 0
+     - 39 min
 
 In the final constraints of each piece in the table, every port except ``clk_i`` carries its own
 minimum and maximum delay, ``rst_ni`` included. The first runs of ``block_issue`` and
@@ -1538,7 +1546,10 @@ after 2 minutes, because the 48 macros with that halo did not leave room for the
 buffer of the A feed (``gemm_feed_abuf``) was stopped in its second pass of detailed routing after
 70 minutes at 9.2 GB, to free the machine for other checks. The send stage of the SPMM output
 packer (``spmm_out_pack_send``) was stopped by the kernel at 5.3 GB in its third pass of detailed
-routing, with 2 violations left, when the machine ran short of memory. ``make pnr`` does not yet pass,
+routing, with 2 violations left, when the machine ran short of memory. The FP64 lane (``fma_fp64``) was laid out
+on three cores with a peak of 10.4 GB in detailed routing. The flop RAM of the accumulator
+(``accum_ram``) was stopped in detailed routing after 33 minutes at 6.9 GB, to free the machine for
+the tests. ``make pnr`` does not yet pass,
 because most pieces have not been run, three pieces are above the limit and the logic outside the pieces is not laid
 out.
 
