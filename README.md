@@ -194,18 +194,22 @@ piece's reports:
 | irz_cmd_queue (one command queue) | 3,028 | 340.7 | +927.2 / +1,340.2 | +23.8 / +20.7 | 0 | 0 | `make pnr UNIT=cmd_queue` (14 min with 2 cores) |
 | irz_cmd_apb (APB registers) | 4,062 | 434.8 | +1,406.5 / +1,563.8 | +17.5 / +16.9 | 0 | 0 | `make pnr UNIT=cmd_apb` (23 min with 2 cores) |
 | irz_spmm_gather_pack_emit (block packing of the SPMM gather) | 13,634 | 1,872.7 | +1,181.6 / +1,462.5 | +21.6 / +16.2 | 0 | 0 | `make pnr UNIT=spmm_gather_pack_emit` (82 min with 2 cores) |
+| irz_fma_fp64 (FP64 lane) | 36,882 | 4,475.8 | +596.5 / +1,471.3 | +23.2 / +19.4 | 0 | 0 | `make pnr UNIT=fma_fp64` (39 min with 3 cores) |
 
 The first four rows were laid out with the port delays counted from the ideal clock edge, which is
 stricter for hold at the ports, and the others with the delays counted from the clock arrival at a
 flop of the piece (doc/flow.rst). The first layout of the scaling stage missed hold at BC by 0.8 ps,
 and the second, with a hold margin of 5 ps in repair, meets every check. Pieces laid out on two
-cores shared the machine with two other layouts. The other 53 pieces of the plan have no figure:
-47 have not been run, three are above the limit, and three runs were stopped in detailed routing,
-two by the kernel for memory and one to free the machine (doc/known_issues.rst). `make gate` synthesizes the top at `IrzTestCfg` in
+cores shared the machine with two other layouts. Every piece but the FP64 lane was laid out before
+the reset stages and boundary registers were added to the units. The other 52 pieces of the plan
+have no figure: 45 have not been run, three are above the limit, and four runs were stopped in
+detailed routing, two by the kernel for memory and two to free the machine (doc/known_issues.rst).
+`make gate` synthesizes the top at `IrzTestCfg` in
 parts (5,127,559 cells), with the block array kept as RTL because its four block units map to about
 5.4 million cells, and runs two checks on the netlist with every standard cell replaced by its
 liberty function (dv/gate/cells.py). Both checks ran before five layout pieces were split in the
-RTL. The top-level test `spmv_hand_fp32_4x4` passes in Verilator (`make gate-test`, 87 minutes with
+RTL, and before the reset stages and boundary registers were added. The top-level test
+`spmv_hand_fp32_4x4` passed in Verilator (`make gate-test`, 87 minutes with
 `GATE_JOBS=2`), with each synthesized part built as a library of
 its own, because no Verilator run can hold the whole netlist on this machine. The reset check runs
 in Icarus on the cone of the control outputs, the 3,049,126 cells and the macros and black boxes
