@@ -13,20 +13,21 @@ Features not in this build
    * - Item
      - Reason
    * - ``make pnr``, ``make gate``
-     - Not complete. 16 of the 69 pieces in doc/flow.rst are laid out and meet every check. Three
-       runs were stopped in detailed routing and have not been run again: the read engine port
-       (Read engine port layout, below) and the send stage of the SPMM output packer, both by the
-       kernel for memory while other layouts or CI shared the machine, and the A buffer of the A
-       feed, to free the machine for CI. The other 47 pieces within the limit have not been run,
-       about 67 hours on four cores one after another, and three pieces are above the limit
-       (below). The netlist of the top at ``IrzTestCfg`` (5,127,559 cells without the block array,
-       ``make gate``) passes the top-level test ``spmv_hand_fp32_4x4`` in Verilator
-       (``make gate-test``) and the reset check in Icarus (``make gate-reset``). The reset check
-       simulates only the cone of the control outputs (3,049,126 cells), because Icarus cannot hold
-       the whole netlist, and needs a memory limit of 16 GB. The block array is RTL, not gates, in
-       both checks, because its four block units map to about 5.4 million cells. Only one top-level
-       test has run on the gates, and it ran before the RTL split of five layout pieces, which
-       eqy proved equivalent to the former modules.
+     - Not complete. 17 of the 69 pieces in doc/flow.rst are laid out and meet every check, and all
+       but the FP64 lane were laid out before the reset stages and boundary registers were added to
+       the units. Four runs were stopped in detailed routing and have not been run again: the read
+       engine port (Read engine port layout, below) and the send stage of the SPMM output packer, both
+       by the kernel for memory while other layouts or CI shared the machine, and the A buffer of the
+       A feed and the flop RAM of the accumulator, to free the machine for other checks. The other 45
+       pieces within the limit have not been run, about 65 hours on four cores one after another, and
+       three pieces are above the limit (below). The netlist of the top at ``IrzTestCfg`` (5,127,559
+       cells without the block array, ``make gate``) passed the top-level test ``spmv_hand_fp32_4x4``
+       in Verilator (``make gate-test``) and the reset check in Icarus (``make gate-reset``), before
+       the RTL split of five layout pieces and before the reset stages and boundary registers. Neither
+       check has run on the present RTL. The reset check simulates only the cone of the control
+       outputs (3,049,126 cells), because Icarus cannot hold the whole netlist, and needs a memory
+       limit of 16 GB. The block array is RTL, not gates, in both checks, because its four block
+       units map to about 5.4 million cells. Only one top-level test has run on the gates.
    * - Layout pieces above the limit
      - Three pieces are above 50,000 cells at ``IrzTestCfg``: ``convert_bcsr_vpack`` 58,478,
        ``gemm_merge_core`` 52,553 and ``bcache_data`` 52,477. Their only submodules are flop FIFOs,
@@ -54,14 +55,15 @@ Targets
      - Status
    * - SPMV FP32, 8,192 square from scipy.sparse.random at density 0.5%, at least 80% of peak read
        beats useful
-     - Met: 83.0% (103,695 cycles, ``make perf``, test ``spmv_perf_fp32_8192``), bit-exact. The 85%
-       aim is missed by 2,482 cycles. The stall counts show the shared reorder slots of the A
+     - Met: 82.8% (103,919 cycles, ``make test``, test ``spmv_perf_fp32_8192``), bit-exact. The 85%
+       aim is missed by 2,706 cycles. The stall counts show the shared reorder slots of the A
        channels as the next limit (doc/spmv.rst, Throughput budget).
    * - SPGEMM FP32 banded 4,096 square, block units at least 70% busy
-     - Met: 74.7% (27,672 cycles, ``make perf``, test ``spgemm_perf_fp32_banded_4096``).
+     - Met: 75.0% (27,536 cycles, ``make test``, test ``spgemm_perf_fp32_banded_4096``).
    * - CONVERT CSR to BCSR4, at least one nonzero per cycle
-     - Met by a small margin: 1.021 in FP32 (328,609 cycles, ``make perf``, test
-       ``convert_perf_fp32_8192``), and 1.004 in FP64 (``convert_perf_fp64_8192``). Every write is a
+     - Met by a small margin: 1.021 in FP32 (328,599 cycles, ``make test``, test
+       ``convert_perf_fp32_8192``), and 1.004 in FP64 (``make perf``, ``convert_perf_fp64_8192``,
+       measured before the unit boundary registers were added). Every write is a
        single-beat burst at about 0.5 beats per cycle per port, so the figure holds only while write
        responses return within about 250 cycles (128 bursts outstanding per port).
 
@@ -169,18 +171,6 @@ Weaknesses
        attempt, at 25% with a macro halo of 4 um, finished global routing without overflow, but its
        detailed routing was stopped by the kernel at 11.1 GB while two other layouts shared the
        machine. It needs the machine nearly to itself and has not been run again.
-   * - Paths between units
-     - Every unit is synthesized alone with 560 ps input and output budgets. Many valid outputs are
-       gated by the kill or flush input, the top routes the SPMM channels through multiplexers
-       selected by the running opcode, and several units compute every cycle from fields of the
-       broadcast command (kb - 1, nb - 1, 64-bit compares against the output capacity). These paths
-       cross units and have not been timed end to end, because the top has no layout. The fix is a
-       registered SPMM select inside a unit, a registered kill in each unit and command fields
-       registered at the command start, as the accumulator already does. It is not built.
-   * - Reset release
-     - One synchronizer drives the asynchronous reset of every flop, so the release must reach the
-       whole design within one cycle. A registered reset stage per unit is not built. With one, the
-       ready outputs of the ports must stay low until the last unit has left reset.
    * - Column index context table
      - The last index per context of the metadata fetcher's column index stage (128 x 32 bits) is a
        flop array outside the RAM wrappers, read through a 128-to-1 multiplexer in the compare stage.
