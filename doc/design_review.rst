@@ -91,8 +91,8 @@ column says whether that test exists in this repository today.
      - The converter uses two write channels, one per port. FP64 below about 0.4% density cannot reach
        one nonzero per cycle on two write ports, so the target is measured in FP32 and the FP64 figure
        is reported beside it.
-     - ``convert_perf_fp32_8192`` in ``make perf``: 1.021 nonzeros per cycle (328,609 cycles), and
-       ``convert_perf_fp64_8192`` beside it at 1.004 (present, passing).
+     - ``convert_perf_fp32_8192`` in ``make test``: 1.021 nonzeros per cycle (328,599 cycles), and
+       ``convert_perf_fp64_8192`` in ``make perf`` beside it at 1.004 (present, passing).
    * - R9
      - SPGEMM on the banded matrix. Small k-groups at window edges stall the 13-cycle recurrence for
        about 72 cycles per 16-row window, and B row metadata read per A block saturates the metadata
@@ -100,7 +100,7 @@ column says whether that test exists in this repository today.
      - serious
      - B row metadata sits in a k-indexed table read once per distinct k. Windows go up to 32 rows
        (P = 64), and k-groups over 16 members are split. About 81% is estimated.
-     - ``spgemm_perf_fp32_banded_4096`` in ``make perf``: 74.7% busy, 27,672 cycles (present,
+     - ``spgemm_perf_fp32_banded_4096`` in ``make test``: 75.0% busy, 27,536 cycles (present,
        passing).
    * - R10
      - Cyclic reuse of 9 long B rows, each spanning every set. LRU among unpinned ways misses on every
@@ -198,7 +198,7 @@ column says whether that test exists in this repository today.
        consumer: 32 contexts per unit with a pick from registered state, an ID freed at the last beat
        of its burst with the data held in a reorder slot allocated apart from the ID, 11 index IDs
        taken from the row pointer client, and a deeper index tag queue.
-     - ``make perf``, test ``spmv_perf_fp32_8192`` (present, passing at 83.0%), with the per-unit
+     - ``make test``, test ``spmv_perf_fp32_8192`` (present, passing at 82.8%), with the per-unit
        stall breakdown that the testbench prints for it.
 
 Later work

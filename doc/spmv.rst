@@ -573,7 +573,7 @@ data, x block, index and row start. It also sums the contexts in each state, whi
 number of contexts per state. Another bound module (``dv/tb/irz_tb_rd_port_use.sv``) counts per read
 port the IDs and slots held by the A channels and RdMetaIdx, their hold times and the cycles in which
 a request waits on its quota. Both print ``PERF`` lines without a requirement at the end of every
-command of 20,000 products or bursts or more, so ``make perf`` reports them beside the SPMV case.
+command of 20,000 products or bursts or more, so ``make test`` reports them beside the SPMV case.
 
 Results
 ~~~~~~~
@@ -588,12 +588,13 @@ Results
    * - throughput, FP32, 8,192 square, 7.7% of blocks present (322,593 blocks), default
        configuration, memory latency 300 to 400 cycles, no stalls
      - 99,703 cycles, 0.809 blocks per cycle per unit
-   * - ``spmv_perf_fp32_8192`` at the top level (``make perf``)
-     - 103,695 cycles, 83.0% of peak read beats useful
+   * - ``spmv_perf_fp32_8192`` at the top level (``make test``)
+     - 103,919 cycles, 82.8% of peak read beats useful
 
 The throughput case of the testbench ran 105,695 cycles with in-order read models before the read
 engine was put in. With the read engine, 16 staging words per context and 8 RdMetaIdx IDs it ran
 116,981 cycles, near the 116,267 cycles that the top level measured with those limits, so the
 testbench now shows the read engine's limits. The top-level figure meets the 80% target and misses
-the 85% aim by 2,482 cycles. The stall counts point to the A slot pool as the next limit (see
+the 85% aim by 2,706 cycles. It took 103,695 cycles before the units had their boundary registers,
+which shift by a cycle the order in which rows reach the units. The stall counts point to the A slot pool as the next limit (see
 `Throughput budget`_).
