@@ -353,7 +353,7 @@ sta-top:
 	  sta -no_splash -exit syn/sta_top.tcl > $(STA_DIR)/sta.rpt 2>&1 || \
 	  { echo "FAIL  sta-top timing ($(STA_DIR)/sta.rpt)"; exit 1; }
 	@grep -E "$(STA_SUMMARY)" $(STA_DIR)/sta.rpt
-	@slack=$$(sed -n 's/^worst slack //p' $(STA_DIR)/sta.rpt | tail -1); \
+	@slack=$$(sed -n 's/^worst slack max //p' $(STA_DIR)/sta.rpt | tail -1); \
 	feed=$$(sed -n 's/^feedthroughs: //p' $(STA_DIR)/sta.rpt); \
 	if [ -z "$$slack" ] || [ -z "$$feed" ] || grep -q "^worst inter-unit path: none" $(STA_DIR)/sta.rpt; then \
 	  echo "FAIL  sta-top (report incomplete, $(STA_DIR)/sta.rpt)"; exit 1; \

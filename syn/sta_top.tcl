@@ -58,7 +58,7 @@ proc path_line {label path} {
 
 # worst path overall
 report_checks -path_delay max -format full_clock_expanded -digits 1
-set worst [find_timing_paths -path_delay max -group_path_count 1]
+set worst [find_timing_paths -path_delay max -group_path_count 1 -sort_by_slack]
 if {[llength $worst] == 0} {
   puts "worst path: none"
 } else {
@@ -70,7 +70,10 @@ set crossing {}
 foreach unit $units {
   set crossing [concat $crossing [boundary_pins $unit input] [boundary_pins $unit output]]
 }
-set inter [find_timing_paths -path_delay max -through $crossing -group_path_count 1]
+set inter {}
+if {[llength $crossing] > 0} {
+  set inter [find_timing_paths -path_delay max -through $crossing -group_path_count 1 -sort_by_slack]
+}
 if {[llength $inter] == 0} {
   puts "worst inter-unit path: none"
 } else {
@@ -88,7 +91,7 @@ foreach unit $units {
     continue
   }
   set paths [find_timing_paths -path_delay max -through $inputs -through $outputs \
-    -group_path_count 10000 -endpoint_path_count 1]
+    -group_path_count 10000 -endpoint_path_count 1 -sort_by_slack]
   foreach path $paths {
     set from [unit_of [get_property $path startpoint]]
     set to [unit_of [get_property $path endpoint]]
