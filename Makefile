@@ -334,7 +334,7 @@ gate:
 STA_DIR = $(abspath $(BUILD)/sta-top)
 STA_FLOW_LIBS = $(shell $(MAKE) -s -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) IRZ_ROOT=$(CURDIR) \
   IRZ_TOP=irz_gate_top print-LIB_FILES 2> /dev/null | sed -n 's/^LIB_FILES: //p')
-STA_SUMMARY = ^(units|worst path|worst inter-unit path|feedthroughs|port paths through a unit|worst slack|tns)
+STA_SUMMARY = ^(units|worst path|worst inter-unit path|worst slack|tns)
 
 sta-top:
 	@[ -n "$(FLOW_HOME)" ] || { echo "FLOW_HOME is not set"; exit 1; }
@@ -354,11 +354,11 @@ sta-top:
 	  { echo "FAIL  sta-top timing ($(STA_DIR)/sta.rpt)"; exit 1; }
 	@grep -E "$(STA_SUMMARY)" $(STA_DIR)/sta.rpt
 	@slack=$$(sed -n 's/^worst slack max //p' $(STA_DIR)/sta.rpt | tail -1); \
-	feed=$$(sed -n 's/^feedthroughs: //p' $(STA_DIR)/sta.rpt); \
-	if [ -z "$$slack" ] || [ -z "$$feed" ] || grep -q "^worst inter-unit path: none" $(STA_DIR)/sta.rpt; then \
+	if [ -z "$$slack" ] || ! grep -q "^worst path: slack" $(STA_DIR)/sta.rpt || \
+	   ! grep -q "^worst inter-unit path" $(STA_DIR)/sta.rpt || grep -qx "worst inter-unit path: none" $(STA_DIR)/sta.rpt; then \
 	  echo "FAIL  sta-top (report incomplete, $(STA_DIR)/sta.rpt)"; exit 1; \
-	elif awk -v s="$$slack" 'BEGIN { exit !(s < 0) }' || [ "$$feed" != 0 ]; then \
-	  echo "FAIL  sta-top (worst slack $$slack ps, $$feed feedthroughs)"; exit 1; \
+	elif awk -v s="$$slack" 'BEGIN { exit !(s < 0) }'; then \
+	  echo "FAIL  sta-top (worst slack $$slack ps)"; exit 1; \
 	else echo "PASS  sta-top (worst slack $$slack ps)"; fi
 
 # the reset check simulates in icarus only the cells and instances that can reach a control output

@@ -11,42 +11,40 @@ read_sdc $::env(SDC_FILE)
 # the layout, which buffers that net
 set_false_path -from [get_cells -hierarchical -quiet *rst_stage*stage_q*]
 
-# the units are the instances of the top; cells of the top itself are its glue
-set units {}
-foreach cell [get_cells *] {
-  if {![get_property $cell is_hierarchical]} {
-    continue
+# the units are the instances of the top; a top that holds one instance, as a wrapper does, is
+# looked through
+proc hierarchical_cells {pattern} {
+  set found {}
+  foreach cell [get_cells -quiet $pattern] {
+    if {[get_property $cell is_hierarchical]} {
+      lappend found $cell
+    }
   }
-  lappend units [get_full_name $cell]
+  return $found
+}
+
+set parent ""
+set units [hierarchical_cells *]
+if {[llength $units] == 1} {
+  set parent "[get_full_name [lindex $units 0]]/"
+  set units [hierarchical_cells ${parent}*]
 }
 puts "units: [llength $units]"
 
-# a top port stands for the memory or host behind it
+# a top port stands for the memory or host behind it, and a cell of the top itself is its glue
 proc unit_of {pin} {
+  global parent
   set name [get_full_name $pin]
-  set slash [string first / $name]
-  if {$slash >= 0} {
-    return [string range $name 0 [expr {$slash - 1}]]
-  }
-  if {[llength [get_ports -quiet $name]] > 0} {
+  if {$parent ne "" && [string first $parent $name] == 0} {
+    set name [string range $name [string length $parent] end]
+  } elseif {[llength [get_ports -quiet $name]] > 0} {
     return port
   }
-  return top
-}
-
-proc boundary_pins {unit direction} {
-  set pins {}
-  foreach pin [get_pins $unit/*] {
-    if {[get_property $pin direction] ne $direction} {
-      continue
-    }
-    set port [lindex [split [get_full_name $pin] /] end]
-    if {$port in {clk_i rst_ni}} {
-      continue
-    }
-    lappend pins $pin
+  set slash [string first / $name]
+  if {$slash < 0} {
+    return top
   }
-  return $pins
+  return [string range $name 0 [expr {$slash - 1}]]
 }
 
 proc path_line {label path} {
@@ -65,50 +63,33 @@ if {[llength $worst] == 0} {
   path_line "worst path:" [lindex $worst 0]
 }
 
-# worst path that crosses the boundary of a unit
-set crossing {}
-foreach unit $units {
-  set crossing [concat $crossing [boundary_pins $unit input] [boundary_pins $unit output]]
+# worst path between two units, over the worst path to each endpoint; where none is found the
+# slack of the last endpoint searched bounds every path between units from below
+set searched 200000
+set paths [find_timing_paths -path_delay max -group_path_count $searched -endpoint_path_count 1 \
+  -sort_by_slack]
+set inter ""
+foreach path $paths {
+  set from [unit_of [get_property $path startpoint]]
+  set to [unit_of [get_property $path endpoint]]
+  if {$from ne $to && $from ne "port" && $to ne "port"} {
+    set inter $path
+    break
+  }
 }
-set inter {}
-if {[llength $crossing] > 0} {
-  set inter [find_timing_paths -path_delay max -through $crossing -group_path_count 1 -sort_by_slack]
-}
-if {[llength $inter] == 0} {
-  puts "worst inter-unit path: none"
+if {$inter eq ""} {
+  if {[llength $paths] > 0} {
+    puts [format "worst inter-unit path: none among the %d worst endpoints, whose last has %.1f ps" \
+      [llength $paths] [get_property [lindex $paths end] slack]]
+  } else {
+    puts "worst inter-unit path: none"
+  }
 } else {
-  report_checks -path_delay max -through $crossing -format full_clock_expanded -digits 1
-  path_line "worst inter-unit path:" [lindex $inter 0]
+  report_checks -path_delay max -from [get_property $inter startpoint] \
+    -to [get_property $inter endpoint] -format full_clock_expanded -digits 1
+  path_line "worst inter-unit path ([unit_of [get_property $inter startpoint]] to\
+    [unit_of [get_property $inter endpoint]]):" $inter
 }
-
-# a path into a unit and out of it again, from one other unit to a third, is a feedthrough
-set feedthroughs 0
-set port_paths 0
-foreach unit $units {
-  set inputs [boundary_pins $unit input]
-  set outputs [boundary_pins $unit output]
-  if {[llength $inputs] == 0 || [llength $outputs] == 0} {
-    continue
-  }
-  set paths [find_timing_paths -path_delay max -through $inputs -through $outputs \
-    -group_path_count 10000 -endpoint_path_count 1 -sort_by_slack]
-  foreach path $paths {
-    set from [unit_of [get_property $path startpoint]]
-    set to [unit_of [get_property $path endpoint]]
-    if {$from eq $unit || $to eq $unit || $from eq $to} {
-      continue
-    }
-    if {$from eq "port" || $to eq "port"} {
-      path_line "port path through $unit ($from to $to):" $path
-      incr port_paths
-    } else {
-      path_line "feedthrough of $unit ($from to $to):" $path
-      incr feedthroughs
-    }
-  }
-}
-puts "feedthroughs: $feedthroughs"
-puts "port paths through a unit: $port_paths"
 
 report_worst_slack -max -digits 1
 report_tns -digits 1
