@@ -115,13 +115,11 @@ Weaknesses
        test runner therefore builds the top a second time from an empty folder when the first build
        fails, which costs one more build whenever it happens.
    * - CI run time
-     - The last full ``.ci/run`` in a fresh clone took 64 minutes on eight cores, past the 30-minute
-       aim: lint 2, test 30 (the top-level build with coverage about 15 of them), coverage 1,
-       mutants 29 and formal 2, with ``elab`` beside them. All 1,118 checks passed. Layouts shared
-       the machine with it for its first 45 minutes. The mutant runner runs at most a
-       quarter of its rows on the block array and SpMV testbenches at once, each with three compile
-       jobs, so that they fit in memory. The compiler cache helps the mutant rows little, because
-       Verilator regenerates most of a testbench's C++ when one module changes.
+     - ``.ci/run`` in a fresh clone on two cores (``taskset -c 0,1``, ``TEST_JOBS=2``) took 55
+       minutes, within the limit of 100: lint 2, test 40, coverage 0, mutants 11 and formal 2, with
+       ``elab`` beside them. The run on eight cores has not been measured since the test set and the
+       mutant runner changed, so the 30-minute aim on eight cores is not shown to be met. The
+       top-level build with coverage is the longest step of ``make test``.
    * - Elaboration cost
      - ``make elab`` keeps the hierarchy that slang gives, which is one module per instance, so the
        256 FMA lanes are still checked 256 times. A run on the whole top took 6.6 minutes and 3.4 GB

@@ -118,9 +118,10 @@ Each figure names the make target that measured it. Targets are those of the req
 | AXPY FP32, 2^20 + 3 elements, elements per cycle | 15.8 (66,299 cycles) | one beat of x and y per cycle (16) | `make perf` (test `axpy_fp32_1048579`) |
 | DOT FP32, 2^20 + 3 elements, elements per cycle | 0.333 (3,146,232 cycles) | the sum path (one per 3 cycles) | `make perf` (test `dot_perf_fp32_1048579`) |
 | top-level simulation speed on `spmv_perf_fp32_8192` | about 2,470 cycles per second (280 before the FMA lanes were evaluated by stage), measured before the gather directory kept its flops per line and not measured since | at least 2,000 | `make perf` |
-| self-checking tests: nineteen unit testbenches (320 tests), the model self-check and case generation, 493 top-level cases at the default configuration and 26 at `IrzTestCfg`, against the reference model | 841 passed, 0 failed | all pass | `make test` |
-| mutants (40 rows over seventeen units) | 37 killed, 1 proved equivalent by eqy, 2 survivors waived with their reasons | every row killed or justified, at most two waived | `make mutants` |
-| line and branch coverage of `rtl/` over the regression | 99.7% of 6,439 lines, 99.2% of 2,808 branches; 191 of 191 cover points hit | 90%, and the test plan's cover points | `make coverage` after `make test` |
+| self-checking tests of `make test`: nineteen unit testbenches (320 tests), the model self-check and case generation, and the CI set of 176 top-level cases (three of them the targets above), against the reference model | 498 passed, 0 failed | all pass | `make test` |
+| the other top-level cases: 335 at the default configuration and 26 at `IrzTestCfg` | 361 passed, 0 failed | all pass | `make regress` |
+| mutants (40 rows over seventeen units), each a run of its catching test against one build per testbench that holds every row of it behind a run-time select | 37 killed, 1 proved equivalent by eqy, 2 survivors waived with their reasons | every row killed or justified, at most two waived | `make mutants` |
+| line and branch coverage of `rtl/` over `make test` | 99.8% of 6,616 lines, 99.4% of 2,872 branches; 191 of 191 cover points hit | 90%, and the test plan's cover points | `make coverage` after `make test` |
 | formal, FIFO, RAM FIFO and skid buffer | unbounded (abc pdr) | | `make formal` (proofs `fifo`, `fifo_ram`, `skid`) |
 | formal, command queues 0 and 1 with the sequencer and record stage: records in commit order, none lost or repeated, completion ring slots and flow control | unbounded (k-induction, depth 2), 19 s | | `make formal` (proof `cmd_queue`) |
 | formal, output assembler entries: row pointers never decrease, column indices strictly increase in a row and stay below cap | unbounded (k-induction, depth 6), 19 s | | `make formal` (proof `out_asm`) |
@@ -131,13 +132,17 @@ Each figure names the make target that measured it. Targets are those of the req
 | formal, read engine: no ID reused while owed, per-client order, beats to the right client | bounded, 13 cycles, 43 s; ID table and reorder slots full (cycle 5), 2-beat client output queue full (11), an ID, a slot and the queue's first entry reused (12); the return bound cannot fail within the depth | | `make formal` (proofs `rd_engine`, `rd_engine_reach`) |
 | formal, write engine: AW form, W count and order, kill and idle | bounded, 14 cycles, 13 s; AW queue full (6), burst slots, 4-beat staging buffer and W queue full (8), AW and W queues wrapped (9), B tag queue full (10), W beat read past the staging wrap (13) | | `make formal` (proofs `wr_engine`, `wr_engine_reach`) |
 | formal, write engine: every strobed byte inside its region | bounded, 10 cycles, 16 s; reaches every state above up to cycle 9, not the full B tag queue or the read past the staging wrap | | `make formal` (proof `wr_engine_region`) |
-| `.ci/run` (lint, elab, test, coverage, mutants, formal) in a fresh clone on eight cores | 64 minutes (lint 2, test 30, coverage 1, mutants 29, formal 2, elab beside them), 1,118 checks passed and 0 failed; two layouts ran beside the first 10 minutes and one beside the first 45 | aim of 30 minutes | `.ci/run` |
+| `.ci/run` (lint, elab, test, coverage, mutants, formal) in a fresh clone with an empty HOME, `taskset -c 0,1` and `TEST_JOBS=2` | 55 minutes (lint 2, test 40, coverage 0, mutants 11, formal 2, elab beside them), 777 checks passed and 0 failed; a synthesis and other tests ran on the other six cores; measured one commit before the flushable skid stage became a common cell, whose affected tests were run again | 100 minutes on two cores | `.ci/run` |
 | read engine, beats per cycle per port at 300 + 100 cycles latency | 1.00 on each port | 1 | `make test-unit UNIT=rd_engine` (test `rd_rate_default_cfg`) |
 | write engine, beats per cycle per port, 4-beat bursts | 1.00 on each port | 1 | `make test-unit UNIT=wr_engine` (test `wr_throughput_burst4`) |
 | B cache, FP32 blocks per cycle on hits | 1.000 | 1 | `make test-unit UNIT=bcache` (test `bc_rate_fp32_default_cfg`) |
 | accumulator, FP32 products per cycle per unit without hazards, drain blocks per cycle | 0.999, 1.0 | 1, 1 | `make test-unit UNIT=accum` |
 | accumulator Murphi model | no error, 533,115 states | | `make model` |
 | read-engine Murphi model (1 port, 2 clients, 3 IDs, 4 reorder slots apart from the IDs) | no error, 167,149 states | | `make model` |
+
+The rows of `make perf` (FP64 CONVERT, AXPY, DOT), the simulation speed, the unit rates and the
+Murphi models were measured before the units gained their reset stages and boundary registers, and
+have not been measured since.
 
 The top is synthesized unit by unit, because the whole design maps to about 11.5 million cells, more
 than one run of the flow maps here in reasonable time, and the block array is built bottom-up by its
