@@ -715,12 +715,15 @@ of OpenSTA), because its four block units map to about 5.4 million cells. OpenST
 and the models and times the top at the slow corner against ``syn/constraint.sdc``, the constraints
 of the layout flow. ``STA_REUSE=1`` keeps netlists that are already built.
 
-``syn/sta_top.tcl`` reports the worst path overall and the worst path that crosses the boundary of
-a unit, that is a path through any port of an instance of the top other than its clock and reset.
-It also lists every path that enters a unit and leaves it again between two other units, which the
-unit boundaries must not allow. A path from or to a top port is listed apart, because the memory or
-host stands behind it. The target fails on a negative slack, on any such path between units, and on
-a report that lacks one of its lines.
+``syn/sta_top.tcl`` reports the worst path overall and the worst path between two units, one whose
+start and end lie in different instances of the top. The units are found below the one instance
+that ``irz_gate_top`` wraps. The path between units is searched among the worst paths of the 200,000
+worst endpoints, and where none of them is such a path, the slack of the last one bounds every path
+between units from below. A path from or to a top port does not count, because the memory or host
+stands behind it. The target fails on a negative slack and on a report that lacks one of its lines.
+A crossing of a unit between two others, which the unit boundaries must not allow, is not searched
+by this target. It was checked on each unit before the boundaries were merged, by listing the
+combinational paths from the unit's inputs to its outputs in Yosys.
 
 Before placement the staged reset of a unit is one unbuffered net to every flop of the unit, so the
 timing reports of synthesis (``make synth``, the block array and ``make sta-top``) take paths from
