@@ -114,6 +114,13 @@ Weaknesses
        run again. It looks like a race in Verilator's ``--hierarchical`` build with ``-j 2``. The
        test runner therefore builds the top a second time from an empty folder when the first build
        fails, which costs one more build whenever it happens.
+   * - Paths through a unit between two others
+     - The rule that no combinational path runs from one unit through another to a third was checked
+       once per unit, when the boundary registers were added, by listing each unit's combinational
+       paths from inputs to outputs in Yosys at ``IrzTestCfg``. Every path left stays within one
+       link (a ready that depends on the valid or data of its own link). That query is not a make
+       target, and ``make sta-top`` does not search for such paths, so a later change could add one
+       unseen.
    * - CI run time
      - ``.ci/run`` in a fresh clone on two cores (``taskset -c 0,1``, ``TEST_JOBS=2``) took 55
        minutes, within the limit of 100: lint 2, test 40, coverage 0, mutants 11 and formal 2, with
