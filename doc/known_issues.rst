@@ -117,8 +117,8 @@ Weaknesses
    * - Paths through a unit between two others
      - The rule that no combinational path runs from one unit through another to a third was checked
        once per unit, when the boundary registers were added, by listing each unit's combinational
-       paths from inputs to outputs in Yosys at ``IrzTestCfg``. Every path left stays within one
-       link (a ready that depends on the valid or data of its own link). That query is not a make
+       paths from inputs to outputs in Yosys at ``IrzTestCfg``. Every path left returns to the unit
+       that drives its input (a ready that depends on the valid or data of a link from that unit). That query is not a make
        target, and ``make sta-top`` does not search for such paths, so a later change could add one
        unseen.
    * - CI run time
