@@ -717,7 +717,7 @@ of the layout flow. ``STA_REUSE=1`` keeps netlists that are already built.
 
 ``syn/sta_top.tcl`` reports the worst path overall and the worst path between two units, one whose
 start and end lie in different instances of the top. The units are found below the one instance
-that ``irz_gate_top`` wraps. The path between units is searched among the worst paths of the 200,000
+that ``irz_gate_top`` wraps. The path between units is searched among the worst paths of the 2,000
 worst endpoints, and where none of them is such a path, the slack of the last one bounds every path
 between units from below. A path from or to a top port does not count, because the memory or host
 stands behind it. The target fails on a negative slack and on a report that lacks one of its lines.

@@ -65,7 +65,7 @@ if {[llength $worst] == 0} {
 
 # worst path between two units, over the worst path to each endpoint; where none is found the
 # slack of the last endpoint searched bounds every path between units from below
-set searched 200000
+set searched 2000
 set paths [find_timing_paths -path_delay max -group_path_count $searched -endpoint_path_count 1 \
   -sort_by_slack]
 set inter ""
