@@ -720,7 +720,7 @@ start and end lie in different instances of the top. The units are found below t
 that ``irz_gate_top`` wraps. The path between units is searched among the worst paths of the 2,000
 worst endpoints, and where none of them is such a path, the slack of the last one bounds every path
 between units from below. A path from or to a top port does not count, because the memory or host
-stands behind it. The target fails on a negative slack and on a report that lacks one of its lines.
+stands behind it. The target fails on a negative slack and on a report that lacks one of its lines. The last run reported the worst path overall, +303.6 ps inside the SpMV path, and then OpenSTA crashed in the search for the worst path between units, so the target fails (doc/known_issues.rst).
 A crossing of a unit between two others, which the unit boundaries must not allow, is not searched
 by this target. It was checked on each unit before the boundaries were merged, by listing the
 combinational paths from the unit's inputs to its outputs in Yosys.

@@ -114,6 +114,13 @@ Weaknesses
        run again. It looks like a race in Verilator's ``--hierarchical`` build with ``-j 2``. The
        test runner therefore builds the top a second time from an empty folder when the first build
        fails, which costs one more build whenever it happens.
+   * - ``make sta-top``
+     - Fails. OpenSTA reads the 5.1 million cells of the parts and the block array model and reports
+       the worst path overall (+303.6 ps at the slow corner before placement, from the registered
+       kill of the SpMV path to the staging of one SpMV unit), then crashes with a segmentation fault
+       in ``find_timing_paths`` when it searches the worst endpoints for a path between units, with
+       2,000 endpoints as with 200,000. Because the worst path overall has positive slack, every path
+       between units meets 2.78 ns before placement, but the target does not name the worst one.
    * - Paths through a unit between two others
      - The rule that no combinational path runs from one unit through another to a third was checked
        once per unit, when the boundary registers were added, by listing each unit's combinational
