@@ -13,13 +13,13 @@ Features not in this build
    * - Item
      - Reason
    * - ``make pnr``, ``make gate``
-     - Not complete. 17 of the 69 pieces in doc/flow.rst are laid out and meet every check, and all
-       but the FP64 lane were laid out before the reset stages and boundary registers were added to
+     - Not complete. 18 of the 69 pieces in doc/flow.rst are laid out and meet every check, and all
+       but the FP64 lane and irz_spmm_src (a whole unit) were laid out before the reset stages and boundary registers were added to
        the units. Four runs were stopped in detailed routing and have not been run again: the read
        engine port (Read engine port layout, below) and the send stage of the SPMM output packer, both
        by the kernel for memory while other layouts or CI shared the machine, and the A buffer of the
-       A feed and the flop RAM of the accumulator, to free the machine for other checks. The other 45
-       pieces within the limit have not been run, about 65 hours on four cores one after another, and
+       A feed and the flop RAM of the accumulator, to free the machine for other checks. The other 44
+       pieces within the limit have not been run, about 64 hours on four cores one after another, and
        three pieces are above the limit (below). The netlist of the top at ``IrzTestCfg`` (5,127,559
        cells without the block array, ``make gate``) passed the top-level test ``spmv_hand_fp32_4x4``
        in Verilator (``make gate-test``) and the reset check in Icarus (``make gate-reset``), before

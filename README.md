@@ -201,14 +201,15 @@ piece's reports:
 | irz_cmd_apb (APB registers) | 4,062 | 434.8 | +1,406.5 / +1,563.8 | +17.5 / +16.9 | 0 | 0 | `make pnr UNIT=cmd_apb` (23 min with 2 cores) |
 | irz_spmm_gather_pack_emit (block packing of the SPMM gather) | 13,634 | 1,872.7 | +1,181.6 / +1,462.5 | +21.6 / +16.2 | 0 | 0 | `make pnr UNIT=spmm_gather_pack_emit` (82 min with 2 cores) |
 | irz_fma_fp64 (FP64 lane) | 36,882 | 4,475.8 | +596.5 / +1,471.3 | +23.2 / +19.4 | 0 | 0 | `make pnr UNIT=fma_fp64` (39 min with 3 cores) |
+| irz_spmm_src (SPMM window source, whole unit) | 26,018 | 4,783.1 | +1,097.9 / +1,670.8 | +21.0 / +7.1 | 0 | 0 | `make pnr UNIT=spmm_src` (40 min with 3 cores, 9.3 GB) |
 
 The first four rows were laid out with the port delays counted from the ideal clock edge, which is
 stricter for hold at the ports, and the others with the delays counted from the clock arrival at a
 flop of the piece (doc/flow.rst). The first layout of the scaling stage missed hold at BC by 0.8 ps,
 and the second, with a hold margin of 5 ps in repair, meets every check. Pieces laid out on two
-cores shared the machine with two other layouts. Every piece but the FP64 lane was laid out before
-the reset stages and boundary registers were added to the units. The other 52 pieces of the plan
-have no figure: 45 have not been run, three are above the limit, and four runs were stopped in
+cores shared the machine with two other layouts. Every piece but the FP64 lane and irz_spmm_src, a
+whole unit, was laid out before the reset stages and boundary registers were added to the units. The
+other 51 pieces of the plan have no figure: 44 have not been run, three are above the limit, and four runs were stopped in
 detailed routing, two by the kernel for memory and two to free the machine (doc/known_issues.rst).
 `make gate` synthesizes the top at `IrzTestCfg` in
 parts (5,127,559 cells), with the block array kept as RTL because its four block units map to about
