@@ -768,6 +768,7 @@ def write_lists(folder, names, perf_names, variants):
     import gen_boundary
     import gen_cover
     import gen_spgemm
+    import gen_spmm_cases
     lines = []
     for seed, name in enumerate(names, 1):
         root = "dv/tests/cases" if name in DIRECTED else "build/cases"
@@ -776,6 +777,7 @@ def write_lists(folder, names, perf_names, variants):
         quiet += gen_spgemm.EXTRA_PLUSARGS.get(name, "")
         quiet += " " + gen_cover.PLUSARGS[name] if name in gen_cover.PLUSARGS else ""
         quiet += " " + gen_boundary.PLUSARGS[name] if name in gen_boundary.PLUSARGS else ""
+        quiet += gen_spmm_cases.PLUSARGS.get(name, "")
         lines.append("%s +case=%s/%s +seed=%d%s\n" % (name, root, name, seed, quiet))
     for seed, (name, case_name, plusargs) in enumerate(variants, len(names) + 1):
         lines.append("%s +case=build/cases/%s +seed=%d %s\n" % (name, case_name, seed, plusargs))
@@ -832,6 +834,7 @@ def main():
     import gen_commands
     import gen_cover
     import gen_spgemm
+    import gen_spmm_cases
     import gen_stream
     only = set(args.only.split(",")) if args.only else None
     Case.__init__ = _wanted_only(Case.__init__)
@@ -847,6 +850,7 @@ def main():
     makers += list(gen_cover.cover_cases())
     makers += list(gen_stream.stream_cases())
     makers += list(gen_boundary.boundary_cases())
+    makers += list(gen_spmm_cases.spmm_cases())
     names, perf_names, written = [], [], 0
     start = time.time()
     everything = makers + perf
@@ -868,7 +872,7 @@ def main():
     if args.lists:
         write_lists(args.lists, names, perf_names,
                     gen_spgemm.SPGEMM_VARIANTS + gen_commands.COMMAND_VARIANTS +
-                    gen_spgemm.REVIEW_VARIANTS)
+                    gen_spgemm.REVIEW_VARIANTS + gen_spmm_cases.VARIANTS)
     print("%d cases in %s (%.1f s)" % (written, args.out, time.time() - start))
 
 

@@ -119,6 +119,9 @@ class Outcome:
                 self.err_addr & MASK32, self.err_addr >> 32]
 
 
+SPMM_CHUNK = 512
+
+
 def ceil4(value):
     return (value + 3) // 4
 
@@ -447,33 +450,44 @@ class Engine:
         a = self._bcsr_a(d, mem, kb)
         values = arith.load_inputs(a.values(d.dtype).reshape(-1)) if a.nnz else []
 
-        b_rows = {}
+        # B rows stay raw and are converted one column chunk at a time, so a wide B with long
+        # A rows fits in memory
+        b_raw = {}
         for block in sorted(set(a.colidx)):
             for kk in range(min(4, d.k - 4 * block)):
                 kcol = 4 * block + kk
-                raw = self._read_vector(mem, d.dense_b + e * kcol * d.ldb, d.n, e, in_numpy(d.dtype))
-                b_rows[kcol] = arith.load_inputs(raw)
+                b_raw[kcol] = self._read_vector(mem, d.dense_b + e * kcol * d.ldb, d.n, e,
+                                                in_numpy(d.dtype))
 
         alpha = arith.from_bits(scalar_bits(d.dtype, d.alpha))
         beta = arith.from_bits(scalar_bits(d.dtype, d.beta))
         beta_zero = arith.is_zero(beta)
         for row in range(mb):
-            for r in range(min(4, d.m - 4 * row)):
-                i = 4 * row + r
-                terms = []
-                for p in a.row(row):
-                    base_col = 4 * a.colidx[p]
-                    for kk in range(min(4, d.k - base_col)):
-                        terms.append((values[16 * p + 4 * r + kk], b_rows[base_col + kk]))
-                c_addr = d.dense_c + o * i * d.ldc
-                if not beta_zero:
-                    c_old = arith.load_outputs(self._read_vector(mem, c_addr, d.n, o, out_type))
-                out = np.zeros(d.n, dtype=out_type)
-                for j in range(d.n):
-                    s = arith.chain([(av, brow[j]) for av, brow in terms])
-                    old = (lambda j=j: c_old[j]) if not beta_zero else None
-                    out[j] = arith.bits(arith.finish(alpha, s, beta, old))
-                self._write(c_addr, out.astype(out.dtype.newbyteorder("<")).tobytes())
+            rows = range(4 * row, min(4 * row + 4, d.m))
+            outs = {i: np.zeros(d.n, dtype=out_type) for i in rows}
+            olds = {}
+            if not beta_zero:
+                for i in rows:
+                    olds[i] = self._read_vector(mem, d.dense_c + o * i * d.ldc, d.n, o, out_type)
+            kcols = [(p, 4 * a.colidx[p] + kk) for p in a.row(row)
+                     for kk in range(min(4, d.k - 4 * a.colidx[p]))]
+            for first in range(0, d.n, SPMM_CHUNK):
+                last = min(first + SPMM_CHUNK, d.n)
+                b_rows = {kcol: arith.load_inputs(b_raw[kcol][first:last])
+                          for kcol in sorted({kcol for _, kcol in kcols})}
+                for i in rows:
+                    r = i - 4 * row
+                    terms = [(values[16 * p + 4 * r + kcol % 4], b_rows[kcol]) for p, kcol in kcols]
+                    if not beta_zero:
+                        c_old = arith.load_outputs(olds[i][first:last])
+                    for j in range(last - first):
+                        s = arith.chain([(av, brow[j]) for av, brow in terms])
+                        old = (lambda j=j: c_old[j]) if not beta_zero else None
+                        outs[i][first + j] = arith.bits(arith.finish(alpha, s, beta, old))
+            for i in rows:
+                out = outs[i]
+                self._write(d.dense_c + o * i * d.ldc,
+                            out.astype(out.dtype.newbyteorder("<")).tobytes())
         invalid, overflow = arith.collect_flags()
         return Outcome(invalid=invalid, overflow=overflow)
 
