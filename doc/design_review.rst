@@ -271,8 +271,10 @@ fixes are part of the plan and their tests do not exist yet.
      - SPMM's window size is also bounded by the A buffer half and the k-merge's half, as for
        SPGEMM. The present SPMM runs one-row windows whose A half is a FIFO, so it cannot meet this
        case.
-     - Top-level SPMM cases with A rows of 79 and 600 blocks and with empty rows, bit-exact (not
-       present).
+     - Top-level ``spmm_fp32_row79_n128``, ``spmm_int8_row79_n130_ldb130``,
+       ``spmm_bf16_row600_n16_ldb130``, ``spmm_ncols8200_fp32_row600`` and
+       ``spmm_ncols4100_fp64_row600``, with empty rows beside the long ones, bit-exact (present,
+       passing).
    * - P2
      - Same case with ldb = 128 (row pitch 512 bytes). Element row 4k + kk always lies on two of the
        four ports, so a channel with 22 IDs per port moves about 0.49 beats per cycle against the 0.83
@@ -301,8 +303,10 @@ fixes are part of the plan and their tests do not exist yet.
        row including empty ones, with no B row table, walk or base handshake. This is how the present
        SPMM source works (doc/spmm.rst, Passes), and SPMM's quotas stay within 128 IDs per port.
      - Top-level ``spmm_fp32_5x6_n8200_ldb8203_ldc8210_panels`` and
-       ``spmm_fp64_6x5_n4100_ldb4100_ldc4100_panels`` (present, passing). Cases at these widths with
-       empty A rows and a row of 600 blocks are not present.
+       ``spmm_fp64_6x5_n4100_ldb4100_ldc4100_panels``, and ``spmm_ncols8200_fp32_empty_rows``,
+       ``spmm_ncols4100_fp64_empty_rows``, ``spmm_ncols8200_fp32_row600`` and
+       ``spmm_ncols4100_fp64_row600``, whose first, middle or last block rows are empty (present,
+       passing, each record within the completion bound).
    * - U1
      - With the start registered in every unit, a unit is busy at the earliest in the second cycle
        after the command start, so the command processor's two-cycle wait before it samples idle has
