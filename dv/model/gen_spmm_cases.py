@@ -1,5 +1,4 @@
-"""Top-level SPMM cases with multi-pass rows, long and empty A rows, narrow and padded B, every
-type, memory backpressure and read errors whose outcome the specification fixes."""
+"""Top-level SPMM cases of passes, long and empty A rows, narrow B and read errors."""
 
 import numpy as np
 import scipy.sparse
@@ -9,7 +8,7 @@ from gen_commands import (command_case, cross_check, expect_ok, lazy, spmm_desc,
                           status_of)
 from irz_matrix import random_values, to_bcsr
 from irz_memory import BEAT, beats_of
-from irz_model import OK, READ_ERROR, SPMM, ceil4, may_read
+from irz_model import OK, READ_ERROR, ceil4, may_read
 from irz_numeric import BF16, FP32, FP64, INT8, in_bytes
 
 # a row of 600 FP32 blocks across 2,050 column blocks runs for over a million cycles
@@ -33,7 +32,7 @@ VARIANTS = [
 # A patterns, one plan entry per block row: 0 for an empty row, a float for a
 # scipy.sparse.random density over the whole row, or an int for that many blocks
 
-def block_row_entries(rng, plan_entry, first, height, k, dtype):
+def block_row_entries(rng, plan_entry, first, height, k):
     kb = ceil4(k)
     if isinstance(plan_entry, float):
         sub = scipy.sparse.random(height, k, density=plan_entry, format="coo", random_state=rng)
@@ -59,7 +58,7 @@ def planned_matrix(case, dtype, m, k, plan):
     for index, entry in enumerate(plan):
         if entry:
             height = min(4, m - 4 * index)
-            r, c = block_row_entries(case.rng, entry, 4 * index, height, k, dtype)
+            r, c = block_row_entries(case.rng, entry, 4 * index, height, k)
             rows.append(r)
             cols.append(c)
     rows = np.concatenate(rows) if rows else np.zeros(0, dtype=np.int64)
@@ -152,7 +151,7 @@ def pick_b_second_pass(case, d, matrix):
 
 def pick_b_unreferenced(case, d, matrix):
     referenced = referenced_rows(matrix)
-    must, never = b_beats(d, referenced)
+    _, never = b_beats(d, referenced)
     rows = [r for r in range(d.k) if r not in referenced]
     assert rows, case.name
     row = rows[len(rows) // 2]
@@ -164,7 +163,7 @@ def pick_b_unreferenced(case, d, matrix):
 def pick_b_past_ncols(case, d, matrix):
     # a beat of a referenced row that holds only columns at or above n
     referenced = sorted(referenced_rows(matrix))
-    must, never = b_beats(d, set(referenced))
+    _, never = b_beats(d, set(referenced))
     row = referenced[len(referenced) // 2]
     start = d.dense_b + in_bytes(d.dtype) * row * d.ldb
     beat = next(b for b in beats_of(start, in_bytes(d.dtype) * d.ldb) if b in never)
