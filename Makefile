@@ -334,12 +334,12 @@ gate:
 STA_DIR = $(abspath $(BUILD)/sta-top)
 STA_FLOW_LIBS = $(shell $(MAKE) -s -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) IRZ_ROOT=$(CURDIR) \
   IRZ_TOP=irz_gate_top print-LIB_FILES 2> /dev/null | sed -n 's/^LIB_FILES: //p')
-STA_SUMMARY = ^(units|worst path|worst inter-unit path|worst slack|tns)
 
 sta-top:
 	@[ -n "$(FLOW_HOME)" ] || { echo "FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(STA_DIR) $(GATE_DIR)
 	@if [ -z "$(STA_REUSE)" ] || [ ! -s $(GATE_DIR)/synth.v ]; then \
+	  rm -f $(GATE_DIR)/parts.txt; \
 	  files="$$($(PYTHON) dv/run_tests.py --list-files rtl/common.f rtl/irz_spgemm.f) $(abspath dv/gate/irz_gate_top.sv)"; \
 	  dv/gate/synth.sh $(GATE_DIR) $(GATE_DIR)/synth.v $$files > $(GATE_DIR)/synth.log 2>&1 || \
 	    { echo "FAIL  sta-top synthesis of the parts ($(GATE_DIR)/synth.log)"; exit 1; }; \
@@ -347,19 +347,13 @@ sta-top:
 	@BUILD=$(abspath $(BUILD)) REUSE=$(STA_REUSE) syn/arith/block_array.sh > $(STA_DIR)/array.log 2>&1 && \
 	  [ -s $(abspath $(BUILD))/arith-synth/irz_block_array.lib ] || \
 	  { echo "FAIL  sta-top block array model ($(STA_DIR)/array.log)"; exit 1; }
-	@perl -0777 -pe 's/ #\((?:[^()]|\([^()]*\))*\)(\s+\\?\S+\s+\()/$$1/g' $(GATE_DIR)/synth.v > $(STA_DIR)/top.v
-	@LIB_FILES="$(STA_FLOW_LIBS) $(abspath $(BUILD))/arith-synth/irz_block_array.lib" NETLIST=$(STA_DIR)/top.v \
-	  DESIGN_NAME=irz_gate_top SDC_FILE=$(abspath syn/constraint.sdc) \
-	  sta -no_splash -exit syn/sta_top.tcl > $(STA_DIR)/sta.rpt 2>&1 || \
-	  { echo "FAIL  sta-top timing ($(STA_DIR)/sta.rpt)"; exit 1; }
-	@grep -E "$(STA_SUMMARY)" $(STA_DIR)/sta.rpt
-	@slack=$$(sed -n 's/^worst slack max //p' $(STA_DIR)/sta.rpt | tail -1); \
-	if [ -z "$$slack" ] || ! grep -q "^worst path: slack" $(STA_DIR)/sta.rpt || \
-	   ! grep -q "^worst inter-unit path" $(STA_DIR)/sta.rpt || grep -qx "worst inter-unit path: none" $(STA_DIR)/sta.rpt; then \
-	  echo "FAIL  sta-top (report incomplete, $(STA_DIR)/sta.rpt)"; exit 1; \
-	elif awk -v s="$$slack" 'BEGIN { exit !(s < 0) }'; then \
-	  echo "FAIL  sta-top (worst slack $$slack ps)"; exit 1; \
-	else echo "PASS  sta-top (worst slack $$slack ps)"; fi
+	@LIB_FILES="$(STA_FLOW_LIBS)" syn/sta_top.sh $(GATE_DIR) $(abspath $(BUILD))/arith-synth/irz_block_array.lib \
+	  $(STA_DIR) > $(STA_DIR)/summary.txt 2>&1; status=$$?; \
+	cat $(STA_DIR)/summary.txt; \
+	slack=$$(sed -n 's/^worst slack \([^ ]*\) ps.*/\1/p' $(STA_DIR)/summary.txt); \
+	if [ $$status -eq 0 ] && [ -n "$$slack" ]; then echo "PASS  sta-top (worst slack $$slack ps)"; \
+	elif [ -n "$$slack" ]; then echo "FAIL  sta-top (worst slack $$slack ps)"; exit 1; \
+	else echo "FAIL  sta-top (report incomplete, $(STA_DIR))"; exit 1; fi
 
 # the reset check simulates in icarus only the cells and instances that can reach a control output
 # through any number of cycles (dv/gate/cone.py), because the whole netlist needs more memory than

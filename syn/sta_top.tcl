@@ -1,8 +1,9 @@
-# timing of the whole top from the netlists of its synthesized parts, at the slow corner
 foreach lib $::env(LIB_FILES) {
   read_liberty $lib
 }
-read_verilog $::env(NETLIST)
+foreach netlist $::env(NETLISTS) {
+  read_verilog $netlist
+}
 link_design $::env(DESIGN_NAME)
 read_sdc $::env(SDC_FILE)
 
@@ -11,84 +12,124 @@ read_sdc $::env(SDC_FILE)
 # the layout, which buffers that net
 set_false_path -from [get_cells -hierarchical -quiet *rst_stage*stage_q*]
 
-# the units are the instances of the top; a top that holds one instance, as a wrapper does, is
-# looked through
-proc hierarchical_cells {pattern} {
-  set found {}
-  foreach cell [get_cells -quiet $pattern] {
-    if {[get_property $cell is_hierarchical]} {
-      lappend found $cell
+# units as model instances, and the gates of each module that holds units
+set models {}
+foreach model $::env(MODELS) {
+  foreach cell [get_cells -hierarchical -quiet -filter "ref_name == $model"] {
+    lappend models $cell
+    set model_names([get_full_name $cell]) $model
+  }
+}
+set glue_names($::env(DESIGN_NAME)) $::env(DESIGN_NAME)
+foreach module $::env(GLUE) {
+  foreach cell [get_cells -hierarchical -quiet -filter "ref_name == $module"] {
+    set glue_names([get_full_name $cell]) $module
+  }
+}
+puts "models: [llength $models]"
+
+# names are compared as strings, because the brackets of generate blocks are patterns to get_cells
+proc glue_of {name} {
+  global glue_names
+  set found $::env(DESIGN_NAME)
+  set length 0
+  foreach glue [array names glue_names] {
+    if {[string first "$glue/" $name] == 0 && [string length $glue] > $length} {
+      set found $glue
+      set length [string length $glue]
     }
   }
   return $found
 }
 
-set parent ""
-set units [hierarchical_cells *]
-if {[llength $units] == 1} {
-  set parent "[get_full_name [lindex $units 0]]/"
-  set units [hierarchical_cells ${parent}*]
-}
-puts "units: [llength $units]"
-
-# a top port stands for the memory or host behind it, and a cell of the top itself is its glue
 proc unit_of {pin} {
-  global parent
-  set name [get_full_name $pin]
-  if {$parent ne "" && [string first $parent $name] == 0} {
-    set name [string range $name [string length $parent] end]
-  } elseif {[llength [get_ports -quiet $name]] > 0} {
+  global model_names
+  if {[llength [get_ports -quiet [get_full_name $pin]]] > 0} {
     return port
   }
-  set slash [string first / $name]
-  if {$slash < 0} {
-    return top
+  set instance [get_full_name [get_cells -of_objects $pin]]
+  if {[info exists model_names($instance)]} {
+    return $instance
   }
-  return [string range $name 0 [expr {$slash - 1}]]
+  return [glue_of $instance]
 }
 
-proc path_line {label path} {
-  set start [get_property $path startpoint]
-  set end [get_property $path endpoint]
-  puts [format "%s slack %.1f ps from %s to %s" $label [get_property $path slack] \
-    [get_full_name $start] [get_full_name $end]]
+proc unit_label {unit} {
+  global model_names glue_names
+  if {$unit eq "port"} {
+    return "top port"
+  }
+  if {[info exists model_names($unit)]} {
+    return "$model_names($unit) $unit"
+  }
+  if {$unit eq $::env(DESIGN_NAME)} {
+    return "gates of $unit"
+  }
+  return "gates of $glue_names($unit) $unit"
 }
 
-# worst path overall
+# a path object lives only until the next search, so each search keeps its slack and pins
+proc find_worst {args} {
+  set worst {}
+  foreach path [find_timing_paths -path_delay max -group_path_count 1 -sort_by_slack {*}$args] {
+    set slack [get_property $path slack]
+    if {[llength $worst] == 0 || $slack < [lindex $worst 0]} {
+      set worst [list $slack [get_property $path startpoint] [get_property $path endpoint]]
+    }
+  }
+  return $worst
+}
+
+proc path_line {label worst} {
+  lassign $worst slack start end
+  puts [format "%s slack %.1f ps from %s (%s) to %s (%s)" $label $slack \
+    [get_full_name $start] [unit_label [unit_of $start]] \
+    [get_full_name $end] [unit_label [unit_of $end]]]
+}
+
+# worst path of the run
 report_checks -path_delay max -format full_clock_expanded -digits 1
-set worst [find_timing_paths -path_delay max -group_path_count 1 -sort_by_slack]
+set worst [find_worst]
 if {[llength $worst] == 0} {
   puts "worst path: none"
 } else {
-  path_line "worst path:" [lindex $worst 0]
+  path_line "worst path:" $worst
 }
 
-# worst path between two units, over the worst path to each endpoint; where none is found the
-# slack of the last endpoint searched bounds every path between units from below
-set searched 2000
-set paths [find_timing_paths -path_delay max -group_path_count $searched -endpoint_path_count 1 \
-  -sort_by_slack]
-set inter ""
-foreach path $paths {
-  set from [unit_of [get_property $path startpoint]]
-  set to [unit_of [get_property $path endpoint]]
-  if {$from ne $to && $from ne "port" && $to ne "port"} {
-    set inter $path
-    break
+# worst path between units, which leaves a model, enters one, or joins the gates of two modules
+set registers [all_registers]
+set glue_registers [dict create]
+foreach cell $registers {
+  set name [get_full_name $cell]
+  if {![info exists model_names($name)]} {
+    dict lappend glue_registers [glue_of $name] $cell
   }
 }
-if {$inter eq ""} {
-  if {[llength $paths] > 0} {
-    puts [format "worst inter-unit path: none among the %d worst endpoints, whose last has %.1f ps" \
-      [llength $paths] [get_property [lindex $paths end] slack]]
-  } else {
-    puts "worst inter-unit path: none"
+set candidates {}
+if {[llength $models] > 0} {
+  lappend candidates [find_worst -from $models -to $registers]
+  lappend candidates [find_worst -from $registers -to $models]
+}
+foreach from [dict keys $glue_registers] {
+  foreach to [dict keys $glue_registers] {
+    if {$from ne $to} {
+      lappend candidates [find_worst -from [dict get $glue_registers $from] \
+        -to [dict get $glue_registers $to]]
+    }
   }
+}
+set between {}
+foreach candidate $candidates {
+  if {[llength $candidate] > 0 && ([llength $between] == 0 || [lindex $candidate 0] < [lindex $between 0])} {
+    set between $candidate
+  }
+}
+if {[llength $between] == 0} {
+  puts "worst path between units: none"
 } else {
-  report_checks -path_delay max -from [get_property $inter startpoint] \
-    -to [get_property $inter endpoint] -format full_clock_expanded -digits 1
-  path_line "worst inter-unit path ([unit_of [get_property $inter startpoint]] to\
-    [unit_of [get_property $inter endpoint]]):" $inter
+  report_checks -path_delay max -from [lindex $between 1] -to [lindex $between 2] \
+    -format full_clock_expanded -digits 1
+  path_line "worst path between units:" $between
 }
 
 report_worst_slack -max -digits 1
