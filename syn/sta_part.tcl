@@ -27,3 +27,13 @@ report_tns -digits 1
 # reach its arcs; write_timing_model sets the port delays of the sdc aside by itself
 write_timing_model -library_name $::env(DESIGN_NAME) -cell_name $::env(DESIGN_NAME) $::env(MODEL)
 puts "model written"
+
+# run time and peak memory, the latter where the system has /proc
+set peak unknown
+catch {
+  set status [open /proc/self/status]
+  regexp -line {^VmHWM:\s+(\d+)} [read $status] -> peak
+  close $status
+  set peak "[expr {$peak / 1024}] MB"
+}
+puts [format "run time %.0f s, peak memory %s" [elapsed_run_time] $peak]

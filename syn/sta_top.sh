@@ -11,7 +11,9 @@ glue="irz_gate_top irz_spmv_path"
 export root gate work
 export SDC_FILE=$root/syn/constraint.sdc
 
-parts=$(awk '$1 == "done" { print $2 }' "$gate/parts.txt" | sort -u | grep -vxF "${glue// /$'\n'}")
+# largest part first
+parts=$(awk '$1 == "done" { sub("cells=", "", $3); print $3, $2 }' "$gate/parts.txt" | sort -k2,2 -u |
+  sort -rn | awk '{ print $2 }' | grep -vxF "${glue// /$'\n'}")
 if [ -z "$parts" ]; then
   echo "no parts in $gate/parts.txt"
   exit 1
@@ -89,6 +91,12 @@ if [ -n "$between" ]; then
 else
   figure "between units" "" "$report"
 fi
+
+grep -h "^slowest edge at a model input" "$report" 2> /dev/null
+for part in $parts; do
+  echo "part $part $(grep -h "^run time" "$work/$part.rpt")"
+done
+echo "top $(grep -h "^run time" "$report")"
 
 if [ $failed -ne 0 ]; then
   echo "incomplete"

@@ -132,5 +132,33 @@ if {[llength $between] == 0} {
   path_line "worst path between units:" $between
 }
 
+# the setup margin of a model is one number taken with a sharp edge at its input, so the slowest
+# edge that reaches a model input is reported beside the slacks; reset inputs are left out, because
+# they come from the reset stages above
+set slowest [list 0.0 ""]
+foreach cell $models {
+  foreach pin [get_pins -quiet -of_objects $cell -filter "direction == input"] {
+    set slew [get_property $pin slew_max]
+    if {[get_property $pin lib_pin_name] ne "rst_ni" && $slew > [lindex $slowest 0]} {
+      set slowest [list $slew $pin]
+    }
+  }
+}
+if {[lindex $slowest 1] ne ""} {
+  set pin [lindex $slowest 1]
+  puts [format "slowest edge at a model input: %.1f ps at %s (%s)" [lindex $slowest 0] \
+    [get_full_name $pin] [unit_label [unit_of $pin]]]
+}
+
 report_worst_slack -max -digits 1
 report_tns -digits 1
+
+# run time and peak memory, the latter where the system has /proc
+set peak unknown
+catch {
+  set status [open /proc/self/status]
+  regexp -line {^VmHWM:\s+(\d+)} [read $status] -> peak
+  close $status
+  set peak "[expr {$peak / 1024}] MB"
+}
+puts [format "run time %.0f s, peak memory %s" [elapsed_run_time] $peak]
