@@ -57,8 +57,12 @@ Continuous integration runs ``make lint elab test coverage mutants formal`` thro
    * - ``gate``
      - reset check and one top-level test on the synthesized netlist, run outside CI
      - ``build/pnr-gate/``
+   * - ``sta-top``
+     - timing of the whole top at ``IrzTestCfg`` from its synthesized parts and their timing models,
+       run outside CI
+     - ``build/sta-top/``
 
-Every target except ``synth``, ``pnr`` and ``gate`` prints one line per build, test, figure or row
+Every target except ``synth``, ``pnr``, ``gate`` and ``sta-top`` prints one line per build, test, figure or row
 and ends with the line ``N passed, N failed``. It exits with a non-zero status when anything failed.
 A check that cannot run (a missing file, a build error, a time-out) counts as failed.
 
@@ -707,27 +711,214 @@ round-robin arbiters and the connections) has no run of its own.
 Timing of the whole top
 -----------------------
 
-Each unit is synthesized and timed alone with budgets on its ports, so ``make sta-top`` times the
-paths between units. It takes the top at ``IrzTestCfg`` from the parts of the gate-level synthesis
-(Synthesis by parts, below), which keep every unit as a module of its own, and the block array as the
-timing model that ``syn/arith/block_array.sh`` writes from its own synthesis (``write_timing_model``
-of OpenSTA), because its four block units map to about 5.4 million cells. OpenSTA reads the netlists
-and the models and times the top at the slow corner against ``syn/constraint.sdc``, the constraints
-of the layout flow. ``STA_REUSE=1`` keeps netlists that are already built.
+``make sta-top`` times the top at ``IrzTestCfg`` at the slow corner, before placement, against
+``syn/constraint.sdc``, the constraints of the layout flow. It starts from the parts of the
+gate-level synthesis (Synthesis by parts, below), which keep every unit as a module of its own, and
+from the block array as the timing model that ``syn/arith/block_array.sh`` writes from its own
+synthesis. The whole netlist would hold about 5.2 million cells and needed about 15 GB in OpenSTA,
+so the top is timed by parts and no run reads more than one large part. ``syn/sta_top.sh`` runs the
+steps below, with ``STA_JOBS`` parts (2) at once. ``STA_REUSE=1`` keeps the netlists that are
+already built.
 
-``syn/sta_top.tcl`` reports the worst path overall and the worst path between two units, one whose
-start and end lie in different instances of the top. The units are found below the one instance
-that ``irz_gate_top`` wraps. The path between units is searched among the worst paths of the 2,000
-worst endpoints, and where none of them is such a path, the slack of the last one bounds every path
-between units from below. A path from or to a top port does not count, because the memory or host
-stands behind it. The target fails on a negative slack and on a report that lacks one of its lines. The last run reported the worst path overall, +303.6 ps inside the SpMV path, and then OpenSTA crashed in the search for the worst path between units, so the target fails (doc/known_issues.rst).
-A crossing of a unit between two others, which the unit boundaries must not allow, is not searched
-by this target. It was checked on each unit before the boundaries were merged, by listing the
-combinational paths from the unit's inputs to its outputs in Yosys.
+1. Each part that holds no other part is timed alone by ``syn/sta_part.tcl``, with the port budgets
+   of the SDC (560 ps) on its inputs and outputs. Its worst path lies inside the part or runs from
+   or to one of its ports.
+2. The same run writes the part as a Liberty timing model with ``write_timing_model``.
+3. ``syn/sta_top.tcl`` times the gates of ``irz_gate_top`` and of ``irz_spmv_path``, the two
+   modules that hold parts, with every part and the block array as its model. Every path at this
+   level starts or ends at a pin of a model, or in the gates of those two modules.
+
+The worst path between units is the worst path of step 3 that leaves a model, enters one, or runs
+from the gates of one of the two modules to those of the other. It is found by one search for the
+worst path of each kind, restricted by ``-from`` and ``-to``, so no list of endpoints is searched. A
+path from or to a top port does not count, because the memory or host stands behind it. The worst
+path overall is the worst of all runs, the levels of the block array included.
+
+A model keeps what a neighbouring unit sees at the ports. It loses what lies behind them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kept
+     - Lost
+   * - a setup and a hold margin on every input bit, the largest over every flop and macro that the
+       bit reaches through the logic in front of them
+     - every path from a flop to a flop inside the part, which step 1 times
+   * - a clock-to-output delay on every output bit, as a table over the load on the pin, and every
+       combinational delay from an input to an output in the same form
+     - the names of the flops behind a pin, so a report of step 3 names the pin of the model
+   * - the capacitance of every input pin, which is the load inside the part
+     - the slew at an input, because a margin is one number taken with a sharp input edge
+   * - the clock pin, with the ideal clock of the SDC
+     - the port budgets of the SDC, which ``write_timing_model`` sets aside
+
+At the top, each input of a part therefore carries the delay of the driving part's output as that
+part's model gives it, at the load of the net, in place of the 560 ps budget. Paths from a reset
+stage are false when the model is written, so they do not reach its arcs. A path through a part
+from one unit to another is timed through the combinational arc of the model, but it is not named
+as a crossing.
+
+Because the margins ignore the input slew, the top is optimistic where a slow edge reaches a model
+input, and step 3 reports the slowest such edge, leaving out the reset inputs. Before placement that
+is an unbuffered net of high fanout. The kill of the SpMV path reaches the clear inputs of the SpMV
+units and of the gather from one INVx1 with a 1,023 ps edge. A flat run of the whole netlist,
+synthesized from an earlier commit, gave +303.6 ps from that kill flop to the staging of a SpMV
+unit, against +645.6 ps from the models to the same unit. Placement would buffer such a net, but
+the top is laid out only by pieces, so no layout times it.
+
+The target prints one line per run with its worst slack and worst path, the worst path between
+units, the slowest edge at a model input, the run time and peak memory of each OpenSTA run, and
+the worst slack of all runs. It prints ``PASS`` only when every run ended with its figures and no
+slack is negative. A run that ends without a report line, a part without its model and a line that
+cannot be parsed fail the target.
 
 Before placement the staged reset of a unit is one unbuffered net to every flop of the unit, so the
 timing reports of synthesis (``make synth``, the block array and ``make sta-top``) take paths from
 the reset stages as false paths. The layout buffers that net and times it with the other paths.
+
+Results
+~~~~~~~
+
+The last run took the parts from a synthesis of the present RTL (5,216,369 cells, 35 minutes with
+``GATE_SYNTH_JOBS=2``, 2.7 GB in the largest Yosys run) and the block array from its own synthesis
+(14 minutes, 7.5 GB in ABC). With ``STA_REUSE=1`` and ``STA_JOBS=3`` the target then took 14 minutes,
+and the largest OpenSTA run (``irz_accum``) held 3.2 GB. Most of the time of the large parts goes into
+``write_timing_model``, which searches from every input bit alone. The target printed ``PASS``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Worst slack (ps)
+     - Worst path
+     - Run time (s)
+     - Peak memory (MB)
+   * - ``irz_rd_engine``
+     - +362.8
+     - ``kill_q`` to ``slot_busy_q[0]`` of read port 2
+     - 54
+     - 1,779
+   * - ``irz_block_unit`` (block array level)
+     - +407.5
+     - ``prod_i[17]`` to the FP64 lane model of k-stage 0
+     -
+     -
+   * - ``irz_gate_top`` and ``irz_spmv_path`` with the models
+     - +472.4
+     - ``beat_ready_o[0]`` of ``u_wr_engine`` to ``wr_ready_i`` of ``u_spmv_path.u_scale``
+     - 19
+     - 696
+   * - ``irz_meta_fetch``
+     - +505.6
+     - group FIFO read pointer of the merge to a payload RAM read address
+     - 34
+     - 1,124
+   * - ``irz_bcache``
+     - +520.4
+     - command register to ``fill_rd_rsp_ready_o[1]``
+     - 28
+     - 626
+   * - ``irz_block_array`` (block array level)
+     - +568.6
+     - job members of issue stage 3 to the block unit model of unit 3
+     -
+     -
+   * - ``irz_scale``
+     - +613.0
+     - output FIFO read pointer to ``read_addr_q[1]`` of the SpMV output
+     - 254
+     - 3,074
+   * - ``irz_spmv_gather``
+     - +657.0
+     - ``look_line_i[66]`` to ``look_slot_o[14]``
+     - 294
+     - 1,058
+   * - ``irz_spmv_unit_2``
+     - +685.9
+     - ``a_rsp_valid_i`` to the staging (``arrived_o[20]``)
+     - 22
+     - 431
+   * - ``irz_spmv_unit_1``
+     - +706.7
+     - ``clear_i`` to the staging (``arrived_o[84]``)
+     - 23
+     - 431
+   * - ``irz_wr_engine``
+     - +750.7
+     - write pointer of port 0 to ``beat_ready_o[0]``
+     - 15
+     - 380
+   * - ``irz_spmv_unit_0``
+     - +759.8
+     - ``clear_i`` to the staging (``arrived_o[84]``)
+     - 24
+     - 431
+   * - ``irz_spmv_unit_3``
+     - +1,087.7
+     - ``assign_row_i[35]`` to the staging (``left_q[29]``)
+     - 19
+     - 431
+   * - ``irz_vec_unit``
+     - +1,184.4
+     - ``rd_rsp_i[525]`` to an FP32 lane
+     - 315
+     - 1,836
+   * - ``irz_fma_fp64`` (block array level)
+     - +1,230.0
+     - ``c_i[53]`` to the alignment register
+     -
+     -
+   * - ``irz_gemm_feed``
+     - +1,250.7
+     - member FIFO read pointer to an A buffer RAM address
+     - 15
+     - 545
+   * - ``irz_accum``
+     - +1,254.3
+     - ``drain_half_q`` to a bank read register
+     - 529
+     - 3,186
+   * - ``irz_spmm_gather``
+     - +1,295.7
+     - ``breq_i[52]`` to the address product
+     - 17
+     - 487
+   * - ``irz_spmm_src``
+     - +1,301.8
+     - ``breq_ready_i`` to the beat buffer read address
+     - 8
+     - 239
+   * - ``irz_fma_fp32`` (block array level)
+     - +1,382.6
+     - ``c_i[25]`` to the alignment register
+     -
+     -
+   * - ``irz_cmd_proc``
+     - +1,383.3
+     - head pointer of queue 4 to the in-flight count of queue 1
+     - 12
+     - 442
+   * - ``irz_convert``
+     - +1,420.6
+     - emit queue read pointer to the index buffer count
+     - 39
+     - 1,376
+   * - ``irz_out_asm``
+     - +1,560.3
+     - ``cblk_i[1]`` to ``cblk_ready_o``
+     - 10
+     - 327
+   * - ``irz_mac_int8`` (block array level)
+     - +1,911.0
+     - ``a_i[6]`` to the product pipeline
+     -
+     -
+
+The block array levels are timed by ``syn/arith/block_array.sh``, whose run time and memory are given
+in the Block array section. The worst path between units is the path of step 3, from the write
+engine's beat ready of port 0 to the scale stage of the SpMV path, at +472.4 ps. The worst path overall
+is inside the read engine, at +362.8 ps. No slack is negative. The slowest edge at a model input was
+1,023.4 ps, on the kill of the SpMV path at the clear of the SpMV gather.
 
 Layout
 ------

@@ -115,19 +115,20 @@ Weaknesses
        test runner therefore builds the top a second time from an empty folder when the first build
        fails, which costs one more build whenever it happens.
    * - ``make sta-top``
-     - Fails. OpenSTA reads the 5.1 million cells of the parts and the block array model and reports
-       the worst path overall (+303.6 ps at the slow corner before placement, from the registered
-       kill of the SpMV path to the staging of one SpMV unit), then crashes with a segmentation fault
-       in ``find_timing_paths`` when it searches the worst endpoints for a path between units, with
-       2,000 endpoints as with 200,000. Because the worst path overall has positive slack, every path
-       between units meets 2.78 ns before placement, but the target does not name the worst one.
+     - Passes, with the top timed by parts: each part alone, then the gates of the top and of the
+       SpMV path with every part as its OpenSTA timing model (worst path between units +472.4 ps,
+       worst path overall +362.8 ps inside the read engine, at the slow corner before placement). A
+       model's setup margins ignore the slew at its inputs, so the top is optimistic where a slow
+       edge reaches a part. The kill of the SpMV path reaches the SpMV units with a 1,023 ps edge
+       from one INVx1, and a flat run of an earlier netlist gave +303.6 ps into a SpMV unit where the
+       models give +645.6 ps. Placement would buffer that net, but the top is laid out only by pieces.
    * - Paths through a unit between two others
      - The rule that no combinational path runs from one unit through another to a third was checked
        once per unit, when the boundary registers were added, by listing each unit's combinational
        paths from inputs to outputs in Yosys at ``IrzTestCfg``. Every path left returns to the unit
        that drives its input (a ready that depends on the valid or data of a link from that unit). That query is not a make
-       target, and ``make sta-top`` does not search for such paths, so a later change could add one
-       unseen.
+       target. ``make sta-top`` times such paths through the combinational arcs of the models but
+       does not name them as crossings, so a later change could add one unseen.
    * - CI run time
      - ``.ci/run`` in a fresh clone on two cores (``taskset -c 0,1``, ``TEST_JOBS=2``) took 55
        minutes, within the limit of 100: lint 2, test 40, coverage 0, mutants 11 and formal 2, with
