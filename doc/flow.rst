@@ -796,7 +796,7 @@ and the largest OpenSTA run (``irz_accum``) held 3.2 GB. Most of the time of the
    * - ``irz_rd_engine``
      - +362.8
      - ``kill_q`` to ``slot_busy_q[0]`` of read port 2
-     - 54
+     - 57
      - 1,779
    * - ``irz_block_unit`` (block array level)
      - +407.5
@@ -811,12 +811,12 @@ and the largest OpenSTA run (``irz_accum``) held 3.2 GB. Most of the time of the
    * - ``irz_meta_fetch``
      - +505.6
      - group FIFO read pointer of the merge to a payload RAM read address
-     - 34
+     - 46
      - 1,124
    * - ``irz_bcache``
      - +520.4
      - command register to ``fill_rd_rsp_ready_o[1]``
-     - 28
+     - 48
      - 626
    * - ``irz_block_array`` (block array level)
      - +568.6
@@ -826,17 +826,17 @@ and the largest OpenSTA run (``irz_accum``) held 3.2 GB. Most of the time of the
    * - ``irz_scale``
      - +613.0
      - output FIFO read pointer to ``read_addr_q[1]`` of the SpMV output
-     - 254
-     - 3,074
+     - 179
+     - 3,076
    * - ``irz_spmv_gather``
      - +657.0
      - ``look_line_i[66]`` to ``look_slot_o[14]``
-     - 294
-     - 1,058
+     - 373
+     - 1,057
    * - ``irz_spmv_unit_2``
      - +685.9
      - ``a_rsp_valid_i`` to the staging (``arrived_o[20]``)
-     - 22
+     - 21
      - 431
    * - ``irz_spmv_unit_1``
      - +706.7
@@ -846,23 +846,23 @@ and the largest OpenSTA run (``irz_accum``) held 3.2 GB. Most of the time of the
    * - ``irz_wr_engine``
      - +750.7
      - write pointer of port 0 to ``beat_ready_o[0]``
-     - 15
+     - 17
      - 380
    * - ``irz_spmv_unit_0``
      - +759.8
      - ``clear_i`` to the staging (``arrived_o[84]``)
-     - 24
+     - 23
      - 431
    * - ``irz_spmv_unit_3``
      - +1,087.7
      - ``assign_row_i[35]`` to the staging (``left_q[29]``)
-     - 19
+     - 32
      - 431
    * - ``irz_vec_unit``
      - +1,184.4
      - ``rd_rsp_i[525]`` to an FP32 lane
-     - 315
-     - 1,836
+     - 227
+     - 1,838
    * - ``irz_fma_fp64`` (block array level)
      - +1,230.0
      - ``c_i[53]`` to the alignment register
@@ -871,17 +871,17 @@ and the largest OpenSTA run (``irz_accum``) held 3.2 GB. Most of the time of the
    * - ``irz_gemm_feed``
      - +1,250.7
      - member FIFO read pointer to an A buffer RAM address
-     - 15
+     - 26
      - 545
    * - ``irz_accum``
      - +1,254.3
      - ``drain_half_q`` to a bank read register
-     - 529
-     - 3,186
+     - 554
+     - 3,188
    * - ``irz_spmm_gather``
      - +1,295.7
      - ``breq_i[52]`` to the address product
-     - 17
+     - 49
      - 487
    * - ``irz_spmm_src``
      - +1,301.8
@@ -896,7 +896,7 @@ and the largest OpenSTA run (``irz_accum``) held 3.2 GB. Most of the time of the
    * - ``irz_cmd_proc``
      - +1,383.3
      - head pointer of queue 4 to the in-flight count of queue 1
-     - 12
+     - 24
      - 442
    * - ``irz_convert``
      - +1,420.6
