@@ -230,18 +230,22 @@ Performance cases
 of ``dv/tests/top_tests.txt``. The three targets of the requirements (``spmv_perf_fp32_8192``,
 ``spgemm_perf_fp32_banded_4096`` and ``convert_perf_fp32_8192``) are in the CI set and run in
 ``make test``, on the coverage build, whose cycle counts are those of any other build. The long
-cases (FP64 CONVERT, DOT, AXPY and the long command streams) run in ``make perf``. Each case prints
-one line per measured figure:
+cases (FP64 CONVERT, DOT, AXPY, the SPMM cases on a 4,096-square A and the long command streams) run
+in ``make perf``. Each case prints one line per measured figure:
 
 .. code-block:: text
 
-   PERF <name> cycles=<n> <counter>=<n> ... ratio=<fraction> [target=<percent>]
+   PERF <name> cycles=<n> <counter>=<n> ... ratio=<fraction> [target=<percent> | aim=<percent>]
 
 Every such line is reported as ``MET`` or ``MISS`` with the ratio in percent beside its
 requirement, in whichever target the case runs. The requirement is the line's ``target`` field when
 it has one, and otherwise the last field of the ``perf_end <name>`` action of the case script. A
 case whose simulation passes fails when a figure misses its requirement or when it prints no
 ``PERF`` line, and ``dv/tests/known_failing.txt`` does not excuse it.
+
+A figure that has an aim but no requirement carries an ``aim`` field instead of ``target``. It is
+reported as ``INFO`` with the ratio beside the aim, met or missed, and never fails the case. The
+SPMM busy figures are of this kind.
 
 The common cells have two testbenches. ``common`` runs both flop FIFOs (depth 1 and 5), both RAM
 FIFOs (depth 16 and 6), the skid buffer, the reset synchronizer, both arbiters and the RAM wrappers

@@ -148,6 +148,8 @@ The host never clears IRQ_STATUS by itself.
      - reads PERF_CYCLES and PERF_BUSY (high, low, high), prints ``PERF`` with the busy fraction
        PERF_BUSY / (4 PERF_CYCLES) as its ratio, fails below the target percentage and, when busy is
        given, unless PERF_BUSY equals it
+   * - ``perf_busy_aim name aim [busy]``
+     - as ``perf_busy``, but prints the aim percentage beside the ratio and never fails on it
    * - ``perf_rate name count [target]``
      - reads PERF_CYCLES, prints ``PERF`` with count / PERF_CYCLES as a rate per cycle and, when a
        target is given, fails below it
@@ -325,7 +327,7 @@ CI runs a fixed set of 178 of these tests, named in ``dv/tests/ci_tests.txt`` (`
 The set is chosen so that it still runs every command in every type, every status that can reach a
 record, every reset case, the covering test of every design review row that runs at the top level,
 and every cover point below. The other 355 lines of ``top_tests.txt`` and the 26 tests at the
-reduced configuration run in ``make regress``, and the 18 long cases of ``perf_tests.txt`` outside
+reduced configuration run in ``make regress``, and the 21 long cases of ``perf_tests.txt`` outside
 the set in ``make perf``. Neither of the two runs in CI.
 
 .. list-table:: CI set

@@ -19,6 +19,7 @@ are split into three runs that never overlap:
 
 Every 'PERF' line printed by a test of perf_tests.txt is reported beside its requirement, in
 whichever run the test is, and a figure below it fails the test; known failures do not excuse it.
+A figure that carries an aim instead of a target is reported beside the aim and never fails.
 With --test only the named tests run, from any testbench and list. Only the generated cases
 that the selected tests read are written.
 
@@ -252,6 +253,15 @@ def perf_report(root, test, log_path):
             met = met and rate >= required
             print("%s        %-40s %.3f per cycle (requirement >= %g)  %s" %
                   (verdict, figure, rate, required, others))
+            continue
+        if "aim" in fields and "target" not in fields and "ratio" in fields:
+            # an aim is not a requirement, so a figure below it is reported and passes
+            percent = 100.0 * float(fields["ratio"])
+            aim = float(fields["aim"])
+            others = " ".join("%s=%s" % (key, value) for key, value in fields.items()
+                              if key not in ("ratio", "aim"))
+            print("INFO        %-40s %.1f%% (aim >= %g%%, %s, no requirement)  %s" %
+                  (figure, percent, aim, "met" if percent >= aim else "missed", others))
             continue
         required = perf_requirement(root, plusargs, figure, fields)
         others = " ".join("%s=%s" % (key, value) for key, value in fields.items()

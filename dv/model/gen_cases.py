@@ -783,7 +783,8 @@ def write_lists(folder, names, perf_names, variants):
         lines.append("%s +case=build/cases/%s +seed=%d %s\n" % (name, case_name, seed, plusargs))
     write_list(os.path.join(folder, "top_tests.txt"), lines,
                set(names) | {name for name, _, _ in variants})
-    lines = ["%s +case=build/cases/%s +seed=%d +rd_stall=0 +wr_stall=0\n" % (name, name, seed)
+    lines = ["%s +case=build/cases/%s +seed=%d +rd_stall=0 +wr_stall=0%s\n" %
+             (name, name, seed, gen_spmm_cases.PERF_PLUSARGS.get(name, ""))
              for seed, name in enumerate(perf_names, 1)]
     write_list(os.path.join(folder, "perf_tests.txt"), lines, set(perf_names), kept_first=True)
 
@@ -845,6 +846,7 @@ def main():
         perf.append(gen_spgemm.case_spgemm_perf)
         perf += list(gen_commands.perf_cases())
         perf += gen_stream.stream_perf_cases()
+        perf += list(gen_spmm_cases.perf_cases())
     makers += list(gen_spgemm.spgemm_cases())
     makers += list(gen_commands.command_cases())
     makers += list(gen_cover.cover_cases())

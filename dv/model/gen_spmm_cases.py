@@ -6,7 +6,7 @@ import scipy.sparse
 from gen_cases import single
 from gen_commands import (command_case, cross_check, expect_ok, lazy, spmm_desc, spmm_scalars,
                           status_of)
-from irz_matrix import random_values, to_bcsr
+from irz_matrix import random_pattern, random_values, to_bcsr
 from irz_memory import BEAT, beats_of
 from irz_model import OK, READ_ERROR, ceil4, may_read
 from irz_numeric import BF16, FP32, FP64, INT8, in_bytes
@@ -16,6 +16,22 @@ LONG = " +action_limit=8000000 +cycle_limit=40000000"
 PLUSARGS = {
     "spmm_ncols8200_fp32_row600": LONG,
     "spmm_ncols4100_fp64_row600": LONG,
+}
+
+# performance cases on one 4,096-square A; the widest runs about 2.6 million block products
+PERF_SEED = 4096
+PERF_SIZE = 4096
+PERF_DENSITY = 0.005
+PERF_AIM = 70
+PERF_CASES = {
+    "spmm_perf_fp32_4096": 128,
+    "spmm_perf_fp32_4096_n16": 16,
+    "spmm_perf_fp32_4096_ldb64": 64,
+}
+PERF_PLUSARGS = {
+    "spmm_perf_fp32_4096": " +action_limit=16000000 +cycle_limit=40000000",
+    "spmm_perf_fp32_4096_n16": " +action_limit=4000000",
+    "spmm_perf_fp32_4096_ldb64": " +action_limit=8000000 +cycle_limit=40000000",
 }
 
 # the same cases again under other memory timing
@@ -96,6 +112,33 @@ def run_planned(name, seed, dtype, m, k, plan, ncols, ldb, ldc, alpha=1.5, beta=
                       (np.diff(matrix.rowptr.astype(np.int64)).tolist(), matrix.nnzb,
                        products(matrix, ncols)))
     return cross_check(case, d)
+
+
+def case_spmm_perf(name):
+    # every case draws the same A from the same seed, and beta is zero as in a solver
+    ncols = PERF_CASES[name]
+    case = command_case(name, PERF_SEED)
+    rows, cols, raw = random_pattern(case.rng, PERF_SIZE, PERF_SIZE, PERF_DENSITY, FP32)
+    matrix = to_bcsr(rows, cols, raw, PERF_SIZE, PERF_SIZE, FP32)
+    d = spmm_desc(case, matrix, ncols, ncols, ncols, *spmm_scalars(FP32, 1.0, 0.0), "nan")
+    d.tag = 0x5400 + ncols
+    q = 0
+    case.cpl(q, 16)
+    case.post(q, d)
+    case.enable(q)
+    case.settle()
+    case.wait_records(q)
+    case.line("perf_busy_aim %s %d %d" % (name, PERF_AIM, products(matrix, ncols)))
+    case.wait_idle()
+    case.total(q)
+    expect_ok(case)
+    case.notes.append("%d blocks, %d block products" % (matrix.nnzb, products(matrix, ncols)))
+    return cross_check(case, d)
+
+
+def perf_cases():
+    for name in PERF_CASES:
+        yield lazy(name, lambda name=name: case_spmm_perf(name))
 
 
 # read errors

@@ -443,7 +443,7 @@ module irz_tb_host (
           perf_missed = $sformatf("perf %s: ratio %0.3f below target %0d%%", t[1], ratio, dec(t[3]));
         end
       end
-      "perf_busy": begin
+      "perf_busy", "perf_busy_aim": begin
         longint unsigned cycles;
         longint unsigned busy;
         longint unsigned expected;
@@ -453,8 +453,8 @@ module irz_tb_host (
         read_count(RegPerfBusyLo, RegPerfBusyHi, busy);
         bus_put();
         ratio = (cycles == 0) ? 0.0 : real'(busy) / (4.0 * real'(cycles));
-        $display("PERF %s cycles=%0d busy_cycles=%0d ratio=%0.3f target=%0d", t[1], cycles, busy,
-                 ratio, dec(t[2]));
+        $display("PERF %s cycles=%0d busy_cycles=%0d ratio=%0.3f %s=%0d", t[1], cycles, busy,
+                 ratio, (t[0] == "perf_busy") ? "target" : "aim", dec(t[2]));
         expected = (t.size() > 3) ? longint'(dec(t[3])) : busy;
         if (busy != expected) begin
           fail($sformatf(
@@ -465,7 +465,8 @@ module irz_tb_host (
                cycles
                ));
         end
-        if (ratio * 100.0 < real'(dec(t[2]))) begin
+        // an aim is reported beside the figure and never fails the case
+        if (t[0] == "perf_busy" && ratio * 100.0 < real'(dec(t[2]))) begin
           perf_missed = $sformatf("perf %s: busy %0.3f below target %0d%%", t[1], ratio, dec(t[2]));
         end
       end

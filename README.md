@@ -101,7 +101,7 @@ three stated targets and fails when one is missed. The rest runs outside CI, bef
 | target | what it runs |
 |---|---|
 | `make regress` | the other top-level cases of dv/tests/top_tests.txt and the cases at `IrzTestCfg` |
-| `make perf` | the long performance cases (FP64 CONVERT, DOT, AXPY, long command streams), each figure beside its requirement |
+| `make perf` | the long performance cases (FP64 CONVERT, DOT, AXPY, SPMM on a 4,096-square A, long command streams), each figure beside its requirement or aim |
 | `make sta-top` | timing of the whole top across its units (doc/flow.rst) |
 | `make synth`, `make pnr`, `make gate`, `make model` | synthesis, layout, gate-level checks and the Murphi models |
 
