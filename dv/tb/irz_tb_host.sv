@@ -448,13 +448,16 @@ module irz_tb_host (
         longint unsigned busy;
         longint unsigned expected;
         real ratio;
+        string bound;
         bus_get(1'b1);
         read_count(RegPerfCyclesLo, RegPerfCyclesHi, cycles);
         read_count(RegPerfBusyLo, RegPerfBusyHi, busy);
         bus_put();
         ratio = (cycles == 0) ? 0.0 : real'(busy) / (4.0 * real'(cycles));
+        if (t[0] == "perf_busy") bound = "target";
+        else bound = "aim";
         $display("PERF %s cycles=%0d busy_cycles=%0d ratio=%0.3f %s=%0d", t[1], cycles, busy,
-                 ratio, (t[0] == "perf_busy") ? "target" : "aim", dec(t[2]));
+                 ratio, bound, dec(t[2]));
         expected = (t.size() > 3) ? longint'(dec(t[3])) : busy;
         if (busy != expected) begin
           fail($sformatf(
