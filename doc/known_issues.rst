@@ -60,6 +60,13 @@ Targets
        channels as the next limit (doc/spmv.rst, Throughput budget).
    * - SPGEMM FP32 banded 4,096 square, block units at least 70% busy
      - Met: 75.0% (27,536 cycles, ``make test``, test ``spgemm_perf_fp32_banded_4096``).
+   * - SPMM FP32, 4,096 square from scipy.sparse.random at density 0.5%, ncols 128, block units at
+       least 70% busy (an aim, not a requirement)
+     - Missed: 23.2% (2,791,191 cycles, ``make perf``, test ``spmm_perf_fp32_4096``), or 0.93 block
+       products per cycle. The same A gives 20.5% with ncols 64 (1,582,938 cycles,
+       ``spmm_perf_fp32_4096_ldb64``) and 6.2% with ncols 16 (1,306,869 cycles,
+       ``spmm_perf_fp32_4096_n16``). PERF_BUSY equals the block products in all three and the results
+       are bit-exact. SPMM throughput, under Weaknesses, gives the limits.
    * - CONVERT CSR to BCSR4, at least one nonzero per cycle
      - Met by a small margin: 1.021 in FP32 (328,599 cycles, ``make test``, test
        ``convert_perf_fp32_8192``), and 1.004 in FP64 (``make perf``, ``convert_perf_fp64_8192``,
@@ -222,7 +229,8 @@ Weaknesses
        (about 0.2 B blocks per cycle at nb = 1 in the dispatcher's testbench). Short rows are limited
        by the 32 index requests in flight. The dense B gather reads every B strip again for each A
        block (no B reuse across A rows), and narrow strips (n of 4) reach 0.22 blocks per cycle. The
-       specification sets no SPMM figure.
+       specification sets no SPMM figure. The SPMM cases of ``make perf`` measure it against an aim of
+       70% busy (Targets, above).
    * - Macro test of the 64 x 64 register file
      - The RAM wrappers keep RAMs of 4,096 bits or less in flops, so the ``common_macros`` testbench's
        64 x 64 shape no longer reaches ``fakeregfile_64x64``, which is exercised only through padded

@@ -54,7 +54,8 @@ Usage
    .venv/bin/python dv/model/irz_replay.py build/cases/spmv_fp32_37x45
 
 ``check_model.py`` prints one line per check and ends with ``PASS``. Cases of this build take about
-5 seconds and the performance case about 20 seconds more. ``--lists`` writes every case and
+5 seconds and the performance case about 20 seconds more. The SPMM performance case with ncols
+128 takes about a minute and 220 MB on its own. ``--lists`` writes every case and
 regenerates the lines of ``dv/tests/top_tests.txt`` and ``dv/tests/perf_tests.txt`` that it makes,
 keeping the others. The three hand-computed
 directed cases are also committed under ``dv/tests/cases``.

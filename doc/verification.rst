@@ -657,6 +657,17 @@ and FP64 reported), and the long correctness cases ``dot_perf_fp32_1048579``,
 runs in ``make test``. The others take minutes to tens of minutes of simulation and so run in
 ``make perf``, outside CI.
 
+Three SPMM cases of the performance list run one FP32 SPMM each on the same A, a 4,096 square from
+``scipy.sparse.random`` at a density of 0.5% (case seed 4096, 80,928 blocks), with alpha 1 and beta
+0 over NaN in C as a solver would post it. ``spmm_perf_fp32_4096`` has ncols = ldb = ldc = 128,
+``spmm_perf_fp32_4096_ldb64`` 64 and ``spmm_perf_fp32_4096_n16`` 16. After the record the host
+expects PERF_BUSY to equal the block products (80,928 times ncols / 4) and prints the busy fraction
+beside the aim of 70% with ``perf_busy_aim``. The aim is not a requirement, so a miss does not fail
+the case. PERF_CYCLES and PERF_BUSY are the only performance registers, so no stall count or
+per-unit figure is printed. The results are bit-exact against the model and agree with SciPy. The
+three simulations took 1,765, 947 and 648 seconds, two side by side on a loaded machine. The first
+uses about three quarters of the runner's default time-out of 2,400 seconds per test.
+
 Descriptor check and write addresses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
