@@ -768,6 +768,7 @@ def write_lists(folder, names, perf_names, variants):
     import gen_boundary
     import gen_cover
     import gen_spgemm
+    import gen_stress
     lines = []
     for seed, name in enumerate(names, 1):
         root = "dv/tests/cases" if name in DIRECTED else "build/cases"
@@ -776,6 +777,7 @@ def write_lists(folder, names, perf_names, variants):
         quiet += gen_spgemm.EXTRA_PLUSARGS.get(name, "")
         quiet += " " + gen_cover.PLUSARGS[name] if name in gen_cover.PLUSARGS else ""
         quiet += " " + gen_boundary.PLUSARGS[name] if name in gen_boundary.PLUSARGS else ""
+        quiet += " " + gen_stress.PLUSARGS[name] if name in gen_stress.PLUSARGS else ""
         lines.append("%s +case=%s/%s +seed=%d%s\n" % (name, root, name, seed, quiet))
     for seed, (name, case_name, plusargs) in enumerate(variants, len(names) + 1):
         lines.append("%s +case=build/cases/%s +seed=%d %s\n" % (name, case_name, seed, plusargs))
@@ -833,6 +835,7 @@ def main():
     import gen_cover
     import gen_spgemm
     import gen_stream
+    import gen_stress
     only = set(args.only.split(",")) if args.only else None
     Case.__init__ = _wanted_only(Case.__init__)
     makers = list(spmv_cases()) + list(queue_cases())
@@ -846,6 +849,7 @@ def main():
     makers += list(gen_commands.command_cases())
     makers += list(gen_cover.cover_cases())
     makers += list(gen_stream.stream_cases())
+    makers += list(gen_stress.stress_cases())
     makers += list(gen_boundary.boundary_cases())
     names, perf_names, written = [], [], 0
     start = time.time()

@@ -54,6 +54,7 @@ class Case:
         self.bad_reads = set()
         self.bad_writes = set()
         self.notes = []
+        self.converged = set()
 
     # memory placement
 
@@ -220,9 +221,11 @@ class Case:
                     if (q, index) in self.others:
                         first = words[1] >> 16 & 0xF
                         words, masks, _ = self.others[(q, index)]
-                        # either outcome halts the queue or neither does, so later records agree
+                        # either outcome halts the queue or neither does, or a resume right after the
+                        # record clears the halt, so later records agree
                         assert index == len(self.records[q]) - 1 or \
-                            {first, words[1] >> 16 & 0xF} <= {OK, ABORTED}, \
+                            {first, words[1] >> 16 & 0xF} <= {OK, ABORTED} or \
+                            (q, index) in self.converged, \
                             "%s: a record with two outcomes that can halt must be the last of its " \
                             "queue" % self.name
                         out.write("record_other %x %d %s %s\n" % (

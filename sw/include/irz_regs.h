@@ -19,6 +19,13 @@
 #define IRZ_PERF_BUSY_HI      0x004Cu
 
 #define IRZ_ID_VALUE          0x495A0100u
+#define IRZ_CONFIG_VALUE      0x04240810u
+
+#define IRZ_CONFIG_QUEUES(v)       ((v) & 0xFFu)
+#define IRZ_CONFIG_RING_SLOTS(v)   (((v) >> 8) & 0xFFu)
+#define IRZ_CONFIG_READ_PORTS(v)   (((v) >> 16) & 0xFu)
+#define IRZ_CONFIG_WRITE_PORTS(v)  (((v) >> 20) & 0xFu)
+#define IRZ_CONFIG_BLOCK_UNITS(v)  (((v) >> 24) & 0xFFu)
 
 #define IRZ_STATUS_BUSY       (1u << 0)
 #define IRZ_STATUS_QUEUE(v)   (((v) >> 4) & 0xFu)
@@ -52,6 +59,11 @@
 #define IRZ_Q_WORD_MASK       0x34u
 #define IRZ_Q_WINDOW(w)       (0x80u + ((uint32_t)(w) << 2))
 
+#define IRZ_Q_ENABLE_BIT      (1u << 0)
+
+#define IRZ_Q_WEIGHT_MASK     0xFu
+#define IRZ_Q_WEIGHT_RESET    1u
+
 #define IRZ_Q_STATE(v)        ((v) & 0x3u)
 #define IRZ_Q_STATE_DISABLED  0u
 #define IRZ_Q_STATE_ENABLED   1u
@@ -64,7 +76,14 @@
 #define IRZ_Q_CONTROL_ABORT   (1u << 0)
 #define IRZ_Q_CONTROL_RESUME  (1u << 1)
 
+#define IRZ_Q_SLOT_INDEX(v)   ((v) & 0x7u)
+#define IRZ_Q_SLOT_WRAP       (1u << 3)
+
+#define IRZ_CPL_BASE_LO_MASK  0xFFFFFFE0u
+#define IRZ_CPL_SIZE_MASK     0x1FFFFu
+#define IRZ_CPL_INDEX_MASK    0xFFFFu
 #define IRZ_CPL_MAX_RECORDS   65536u
+#define IRZ_RECORD_BYTES      32u
 
 /* descriptor */
 enum irz_opcode {
@@ -84,6 +103,9 @@ enum irz_type {
   IRZ_TYPE_BF16 = 2,
   IRZ_TYPE_INT8 = 3
 };
+
+#define IRZ_DESC_WORDS        32u
+#define IRZ_DESC_BYTES        128u
 
 #define IRZ_FLAG_IRQ          (1u << 0)
 #define IRZ_FLAG_TO_CSR       (1u << 1)
@@ -126,7 +148,7 @@ enum irz_status {
   IRZ_STATUS_BAD_COLIDX = 6,
   IRZ_STATUS_OVERFLOW = 7,
   IRZ_STATUS_ABORTED = 8,
-  IRZ_STATUS_RECORD_ERROR = 9
+  IRZ_STATUS_RECORD_ERROR = 9 /* ERR_STATUS code only, never in a record */
 };
 
 struct irz_record {
@@ -143,5 +165,10 @@ struct irz_record {
 #define IRZ_REC_INVALID        (1u << 24)
 #define IRZ_REC_OVERFLOW       (1u << 25)
 #define IRZ_REC_PHASE          (1u << 31)
+
+#if defined(__STDC_VERSION__) && __STDC_VERSION__ >= 201112L
+_Static_assert(sizeof(struct irz_desc) == IRZ_DESC_BYTES, "descriptor is 32 words");
+_Static_assert(sizeof(struct irz_record) == IRZ_RECORD_BYTES, "record is 32 bytes");
+#endif
 
 #endif
