@@ -720,6 +720,121 @@ The four streams of the test list passed in 14 to 95 seconds of simulation each,
 the performance list in 25 to 710 seconds (about 28,000 to 350,000 cycles), with two simulations
 side by side and without coverage.
 
+Stress streams
+~~~~~~~~~~~~~~
+
+``dv/model/gen_stress.py`` extends the command streams with the events whose outcome depends on
+timing. Each stream takes the 32 pairs of command and type first, as above, and then random pairs.
+The operands also include the following:
+
+* dimensions that are a multiple of 4 in only about one draw in four, and a third of the block rows
+  left empty in about a third of the sparse operands;
+* SPMV, SYMBOLIC, SPGEMM and both CONVERT directions with k or n from 2^31 - 7 to 2^31 and indices
+  in the top 301 block columns beside low ones (x is placed sparsely far up in memory);
+* SPGEMM operands in which B row k2 is the negated copy of row k1 on block columns that no other
+  B row holds, and most A block rows hold equal small-integer blocks at k1 and k2, so their C
+  blocks sum to exactly zero and are dropped;
+* a short cap, and so OVERFLOW, on a quarter of the SPGEMM and CONVERT commands.
+
+Three kinds of event are added. Each accepts exactly the outcomes that the specification allows.
+
+* An abort of a running command. The victim's queue is drained first, so the command is the only
+  descriptor of its queue, and it is chosen among commands whose own outcome is OK. Zero to two
+  commands of other queues are posted beside it, and the abort is written 0 to 3,000 cycles after
+  its doorbell. The record must be ABORTED, or OK with the command's output (``record_other``).
+  The script waits for the record before the queue is used again, because a doorbell is refused
+  while the queue is ABORTING.
+* SLVERR on a may-read beat. The beat lies in a 256-byte granule of an operand array and outside
+  the must-read set of the model, and for SPGEMM it is preferably an A value block whose B row is
+  empty. The record must be the command's own outcome or READ_ERROR. The queue is resumed right
+  after the record, so both outcomes leave it enabled, and the final ERR_STATUS check is skipped
+  when it depends on which outcome was taken.
+* A reset in mid-traffic. Every queue is drained, one or two commands are posted on each of three
+  queues, and ``rst_ni`` is pulled low for 1 to 19 cycles 100 to 4,000 cycles later. The host then
+  reads the registers of two of those queues, ERR_STATUS and IRQ_STATUS as cleared, sets up every
+  ring, weight and enable again, and the stream goes on. Commands cut off by the reset expect no
+  record and their output regions are not checked.
+
+.. list-table:: Stress streams (``make regress``)
+   :header-rows: 1
+
+   * - Test
+     - Seed
+     - Commands
+     - Memory
+   * - ``stress_mix_alder``
+     - 8101
+     - 36, the default mix
+     - default
+   * - ``stress_mix_birch``
+     - 8102
+     - 36, twice the rate of aborts of running commands
+     - 30% ready stalls
+   * - ``stress_mix_cedar``
+     - 8103
+     - 34, twice the rate of may-read errors
+     - no latency
+   * - ``stress_mix_dogwood``
+     - 8104
+     - 34, two resets
+     - R bursts without interleaving, 400 cycles of jitter
+   * - ``stress_mix_elm``
+     - 8105
+     - 36, a fifth of the commands with a read error and a tenth with a write error
+     - slow write responses
+   * - ``stress_mix_fir``
+     - 8106
+     - 32, three times the rate of high indices
+     - default
+   * - ``stress_mix_ginkgo``
+     - 8107
+     - 36, twice the cancelling SPGEMM operands, short caps on 40%
+     - 50 cycles of read latency, 600 of jitter
+   * - ``stress_mix_hazel``
+     - 8108
+     - 34, more aborts of parked queues and of running commands
+     - 1,000 cycles of read latency, 500 of jitter
+   * - ``stress_mix_juniper``
+     - 8109
+     - 36, m, k and n up to 48, empty block rows in 60% of the operands
+     - 30% ready stalls
+   * - ``stress_mix_larch``
+     - 8110
+     - 34, two resets, more aborts and may-read errors
+     - no latency
+   * - ``stress_mix_maple``
+     - 8111
+     - 36, more pauses of queues and synchronization points
+     - R bursts without interleaving, 400 cycles of jitter
+   * - ``stress_mix_oak``
+     - 8112
+     - 36, more read errors on must-read and may-read beats
+     - 50 cycles of read latency, 600 of jitter
+   * - ``stress_mix_poplar``
+     - 8113
+     - 32, more high indices and cancelling operands
+     - slow write responses
+   * - ``stress_mix_rowan``
+     - 8114
+     - 36, two resets, more aborts, a stall line before half the commands
+     - default
+   * - ``stress_mix_spruce``
+     - 8115
+     - 34, vectors up to 1,200 elements, more write errors
+     - 30% ready stalls
+   * - ``stress_mix_willow``
+     - 8116
+     - 36, more of each added event
+     - 50 cycles of read latency, 600 of jitter
+
+The slow write responses take 400 plus up to 300 cycles, and the ready stalls apply to every channel.
+
+``python3 gen_stress.py --seeds first:last --out dir --list file``, run in ``dv/model``, writes
+further streams under the names ``stress_mix_s<seed>`` with their test lines, whose mix and memory
+timing are drawn from the seed.
+
+The 16 streams passed, each in 15 to 70 seconds of simulation with two simulations side by side.
+
 Command boundaries and reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

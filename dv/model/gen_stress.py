@@ -654,7 +654,12 @@ def main():
     lines = []
     for seed in range(first, last + 1):
         name = "stress_mix_s%d" % seed
-        profile = StressProfile(36, race=0.15, may=0.1, resets=1 + seed % 2)
+        draw = np.random.default_rng(seed + 1)
+        profile = StressProfile(36, size=int(draw.choice([40, 48, 64])),
+                                vector=int(draw.choice([600, 1200, 2000])),
+                                race=float(draw.uniform(0.1, 0.3)), may=float(draw.uniform(0.05, 0.2)),
+                                resets=int(draw.integers(1, 4)), high=float(draw.uniform(0.05, 0.3)),
+                                short_cap=float(draw.uniform(0.1, 0.4)))
         Stress(name, seed, profile).run().write(args.out)
         timing = timings[seed % len(timings)]
         lines.append("%s +case=%s/%s +seed=%d %s +action_limit=2000000\n"
