@@ -194,7 +194,9 @@ Checks
    * - Check
      - Where
    * - every record against ``expect.txt`` under its masks, in arrival order per queue, or against
-       its ``record_other`` line where the specification permits two outcomes
+       its ``record_other`` line where the specification permits two outcomes, and against the
+       ``record_other`` line alone when it has a ``record_follows`` line and the record before it
+       took its second outcome
      - host, at consumption
    * - no record beyond ``records_total``, and every expected record seen by the end
      - host
@@ -738,12 +740,13 @@ The operands also include the following:
 
 Three kinds of event are added. Each accepts exactly the outcomes that the specification allows.
 
-* An abort of a running command. The victim's queue is drained first, so the command is the only
-  descriptor of its queue, and it is chosen among commands whose own outcome is OK. Zero to two
-  commands of other queues are posted beside it, and the abort is written 0 to 3,000 cycles after
-  its doorbell. The record must be ABORTED, or OK with the command's output (``record_other``).
-  The script waits for the record before the queue is used again, because a doorbell is refused
-  while the queue is ABORTING.
+* An abort of a running command. The victim's queue is drained first, and one command is posted
+  on it, with up to two more behind it in half of the cases, each chosen among commands whose own
+  outcome is OK. Zero to two commands of other queues are posted beside them, and the abort is
+  written 0 to 3,000 cycles after the first doorbell. Each record must be ABORTED, or OK with the
+  command's output (``record_other``), and a record behind an ABORTED one must be ABORTED
+  (``record_follows``). The script waits for the records before the queue is used again, because
+  a doorbell is refused while the queue is ABORTING.
 * SLVERR on a may-read beat. The beat lies in a 256-byte granule of an operand array and outside
   the must-read set of the model, and for SPGEMM it is preferably an A value block whose B row is
   empty. The record must be the command's own outcome or READ_ERROR. The queue is resumed right
@@ -833,7 +836,7 @@ The slow write responses take 400 plus up to 300 cycles, and the ready stalls ap
 further streams under the names ``stress_mix_s<seed>`` with their test lines, whose mix and memory
 timing are drawn from the seed.
 
-The 16 streams passed, each in 15 to 70 seconds of simulation with two simulations side by side.
+The 16 streams passed, each in 11 to 70 seconds of simulation with two simulations side by side.
 
 Command boundaries and reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

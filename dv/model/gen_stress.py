@@ -21,8 +21,9 @@ TOP = 1 << 31
 
 class StressProfile(Profile):
     def __init__(self, commands, race=0.1, may=0.07, high=0.1, cancel=0.3, empty=0.35,
-                 short_cap=0.25, resets=1, **kwargs):
+                 short_cap=0.25, resets=1, behind=0.5, **kwargs):
         super().__init__(commands, **kwargs)
+        self.behind = behind
         self.race = race
         self.may = may
         self.high = high
@@ -355,26 +356,44 @@ class Stress(Stream):
             # a victim that halts could not converge with the ABORTED outcome
             self.discard(kind)
             return False
+        victims = [(kind, dtype, d)]
+        while len(victims) < 3 and self.rng.random() < self.profile.behind:
+            other = KINDS[int(self.rng.integers(0, len(KINDS)))]
+            other_type = TYPES[int(self.rng.integers(0, len(TYPES)))]
+            behind, _, _ = self.command(other, other_type)
+            if self.dry_status(behind) != OK:
+                self.discard(other)
+                break
+            victims.append((other, other_type, behind))
         case = self.case
         delay = int(self.rng.integers(0, 3000))
-        case.comment("command %d: %s %s on queue %x, aborted %d cycles after its doorbell"
-                     % (index, kind, TYPE_NAMES[dtype], q, delay))
-        case.post(q, d)
+        case.comment("command %d: %s on queue %x, aborted %d cycles after the first doorbell" % (
+            index, ", ".join("%s %s" % (k, TYPE_NAMES[t]) for k, t, _ in victims), q, delay))
+        for _, _, victim in victims:
+            case.post(q, victim)
         self.side_traffic({q}, int(self.rng.integers(0, 3)))
         case.line("delay %d" % delay)
 
-        # the abort races the command: ABORTED, or its own outcome when the record was issued
+        # the abort races the commands: each record is ABORTED or the command's own outcome, and
+        # every record behind an ABORTED one is ABORTED too
         state = case.queues.queues[q]
-        assert len(state.pending) == 1
-        seq, desc = state.pending.pop(0)
-        outcome = case.queues.engine.run(desc, case.queues.mem, case.bad_reads, case.bad_writes)
-        assert outcome.status == OK and outcome.other is None, outcome
-        outcome.other = Outcome(status=ABORTED)
-        case.expect(case.queues._complete(q, seq, desc, outcome))
-        # a doorbell is refused while the queue is ABORTING, so the record is awaited first
+        assert len(state.pending) == len(victims)
+        first = len(case.records[q])
+        while state.pending:
+            seq, desc = state.pending.pop(0)
+            outcome = case.queues.engine.run(desc, case.queues.mem, case.bad_reads,
+                                             case.bad_writes)
+            assert outcome.status == OK and outcome.other is None, outcome
+            outcome.other = Outcome(status=ABORTED)
+            case.expect(case.queues._complete(q, seq, desc, outcome))
+        for record in range(first + 1, len(case.records[q])):
+            case.follows.add((q, record))
+
+        # a doorbell is refused while the queue is ABORTING, so the records are awaited first
         case.abort(q)
         self.wait(q)
         self.races += 1
+        self.behind += len(victims) - 1
         return True
 
     def discard(self, kind):
@@ -513,7 +532,7 @@ class Stress(Stream):
         case = self.case
         rng = self.rng
         profile = self.profile
-        self.races = self.mays = self.resets = 0
+        self.races = self.mays = self.resets = self.behind = 0
         self.setup()
 
         combos = [(kind, dtype) for kind in KINDS for dtype in TYPES]
@@ -594,9 +613,10 @@ class Stress(Stream):
         case.notes.append("commands " + " ".join("%s=%d" % item
                                                  for item in sorted(self.tally.items())))
         case.notes.append("statuses " + " ".join("%d=%d" % item for item in sorted(tally.items())))
-        case.notes.append("bus errors %d, aborts racing a command %d, errors on may-read beats %d, "
-                          "resets %d, commands cut off by resets %d"
-                          % (self.errors, self.races, self.mays, self.resets, self.doomed))
+        case.notes.append("bus errors %d, aborts racing a command %d with %d pending behind, errors "
+                          "on may-read beats %d, resets %d, commands cut off by resets %d"
+                          % (self.errors, self.races, self.behind, self.mays, self.resets,
+                             self.doomed))
         assert sum(self.counts.values()) == len(statuses), (self.counts, len(statuses))
 
 

@@ -55,6 +55,7 @@ class Case:
         self.bad_writes = set()
         self.notes = []
         self.converged = set()
+        self.follows = set()
 
     # memory placement
 
@@ -231,6 +232,9 @@ class Case:
                         out.write("record_other %x %d %s %s\n" % (
                             q, index, " ".join("%08x" % w for w in words),
                             " ".join("%08x" % m for m in masks)))
+                    if (q, index) in self.follows:
+                        assert (q, index) in self.others and (q, index - 1) in self.others
+                        out.write("record_follows %x %d\n" % (q, index))
             for addr, data, mask, record in self.expected_beats():
                 suffix = "" if record is None else " %x %d" % record
                 out.write("mem %x %s %016x%s\n" % (addr, bytes(reversed(data)).hex(), mask, suffix))

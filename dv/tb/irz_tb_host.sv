@@ -29,6 +29,7 @@ module irz_tb_host (
   record_bits_t other_record[longint unsigned];
   record_bits_t other_mask[longint unsigned];
   bit took_other[longint unsigned];
+  bit follows_other[longint unsigned];
   int unsigned expect_total[int unsigned];
   mem_check_t mem_checks[$];
 
@@ -216,6 +217,21 @@ module irz_tb_host (
     end
     if (!expect_record.exists(key)) return;
 
+    // once an abort has taken a record, the records behind it in the queue are aborted too
+    if (follows_other.exists(key) && took_other.exists(record_key(queue, index - 1))) begin
+      if (((got ^ other_record[key]) & other_mask[key]) != '0) begin
+        fail($sformatf(
+             "record queue=%0d index=%0d must take its second outcome, as the one before it did, got %h",
+             queue,
+             index,
+             got
+             ));
+      end
+      took_other[key] = 1'b1;
+      $display("record queue=%0d index=%0d took its second permitted outcome", queue, index);
+      return;
+    end
+
     // a record with a second permitted outcome is taken as that outcome when it matches it
     if (other_record.exists(key) && ((got ^ other_record[key]) & other_mask[key]) == '0 &&
         ((got ^ expect_record[key]) & expect_mask[key]) != '0) begin
@@ -275,8 +291,9 @@ module irz_tb_host (
     if (ring_size[queue] < 2) return;
     bus_get(from_script);
 
-    // the ring can be dropped by a reset while the poller waits for the bus
-    if (ring_size[queue] < 2) begin
+    // the ring can be dropped by a reset while the poller waits for the bus, and the script's
+    // wait can end in that time, after which no record may be consumed
+    if (ring_size[queue] < 2 || (!from_script && !consuming)) begin
       bus_put();
       return;
     end
@@ -545,6 +562,7 @@ module irz_tb_host (
           mem_checks.push_back(check);
         end
         "records_total": expect_total[int'(hex(t[1]))] = dec(t[2]);
+        "record_follows": follows_other[record_key(int'(hex(t[1])), dec(t[2]))] = 1'b1;
         default: fail($sformatf("expect.txt: unknown line %s", lines[i]));
       endcase
     end
