@@ -116,7 +116,8 @@ class Stress(Stream):
             for col in self.top_columns(limit, per_row):
                 rows.append(i)
                 cols.append(col)
-        return rows, cols, self.values(dtype, len(rows))
+        return (np.array(rows, dtype=np.int64), np.array(cols, dtype=np.int64),
+                self.values(dtype, len(rows)))
 
     def make_spmv_high(self, dtype):
         m = self.dim(24)
@@ -163,7 +164,7 @@ class Stress(Stream):
         d.a_rowptr = self.place(raw_bytes(np.uint64, csr.rowptr), 8)
         d.a_colidx = self.place(raw_bytes(np.uint32, csr.colidx), 4)
         d.a_values = self.place(raw_bytes(in_numpy(dtype), csr.values), e)
-        blocks = len(set((r // 4, c // 4) for r, c in zip(rows, cols)))
+        blocks = len(set((int(r) // 4, int(c) // 4) for r, c in zip(rows, cols)))
         d.cap = self.pick_cap(blocks)
         mb = ceil4(m)
         d.c_rowptr = self.output(8 * (mb + 1), 8)
