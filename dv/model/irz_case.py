@@ -54,6 +54,8 @@ class Case:
         self.bad_reads = set()
         self.bad_writes = set()
         self.notes = []
+        self.converged = set()
+        self.follows = set()
 
     # memory placement
 
@@ -220,14 +222,19 @@ class Case:
                     if (q, index) in self.others:
                         first = words[1] >> 16 & 0xF
                         words, masks, _ = self.others[(q, index)]
-                        # either outcome halts the queue or neither does, so later records agree
+                        # either outcome halts the queue or neither does, or a resume right after the
+                        # record clears the halt, so later records agree
                         assert index == len(self.records[q]) - 1 or \
-                            {first, words[1] >> 16 & 0xF} <= {OK, ABORTED}, \
+                            {first, words[1] >> 16 & 0xF} <= {OK, ABORTED} or \
+                            (q, index) in self.converged, \
                             "%s: a record with two outcomes that can halt must be the last of its " \
                             "queue" % self.name
                         out.write("record_other %x %d %s %s\n" % (
                             q, index, " ".join("%08x" % w for w in words),
                             " ".join("%08x" % m for m in masks)))
+                    if (q, index) in self.follows:
+                        assert (q, index) in self.others and (q, index - 1) in self.others
+                        out.write("record_follows %x %d\n" % (q, index))
             for addr, data, mask, record in self.expected_beats():
                 suffix = "" if record is None else " %x %d" % record
                 out.write("mem %x %s %016x%s\n" % (addr, bytes(reversed(data)).hex(), mask, suffix))
