@@ -207,82 +207,55 @@ else
 	grep -E "^ +[0-9]+ +[0-9.E+]+ +cells$$|Chip area" $(SYNTH_DIR)/reports/asap7/$(TOP)/base/synth_stat.txt | tail -2
 endif
 
-# layout of the top at the reduced configuration, piece by piece, one after another; a piece is a
-# module named without its irz_ prefix, and PNR_TOP_<piece> names the module of a piece that is a
-# common cell; slang takes the struct parameter Cfg from the top-level override, and a module
-# without Cfg ignores it
-PNR_UNITS := bcache_fill bcache_deliver bcache_tags bcache_data \
-             rd_engine_port rd_engine_client \
-             mac_int8 fma_fp32 fma_fp64 block_issue \
-             spmv_scale spmv_ywrite spmm_out_pack_send spmm_out_read_c_walk spmm_out_read_c_row \
-             spmm_out_pack_row \
-             gemm_merge_load gemm_scan_win gemm_scan_req gemm_scan_tag gemm_merge_out gemm_scan_walk \
-             gemm_scan_idx meta_colidx gemm_scan_bfetch_colidx gemm_scan_bfetch_fill gemm_scan_bfetch_rowptr \
-             gemm_merge_walk meta_rowptr gemm_merge_core \
-             spmv_dispatch spmv_unit_idx_req spmv_stage spmv_unit_ctx spmv_gather_bank spmv_unit_sum \
-             spmv_gather_group spmv_idx_buf spmv_unit_issue \
-             wr_engine_ingress wr_engine_port \
-             accum_unit accum_drain accum_ram \
-             convert_csr_req convert_bcsr_rdch convert_bcsr_merge convert_csr_pack convert_bcsr_lane \
-             convert_bcsr_rowptr convert_bcsr_vpack \
-             vec_fetch vec_dot \
-             gemm_feed_abuf gemm_feed_intake gemm_feed_job_queue gemm_feed_load gemm_feed_member \
-             spmm_gather_issue spmm_gather_pack_row spmm_gather_pack_emit spmm_gather_addr \
-             cmd_queue cmd_apb cmd_record cmd_seq cmd_check \
-             spmm_src out_asm
+# layout of every unit at irz_pkg::IrzLayoutCfg, one run after another, smallest unit first; a unit
+# is named by its module without the irz_ prefix, PNR_TOP_<unit> names a module whose name differs,
+# and PNR_BLOCKS_<unit> lists the children that are laid out first and then placed in the unit as
+# macros, from the abstract (lef and liberty at WC and BC) that each block run writes at its end;
+# slang takes the struct parameter Cfg from the top-level override, and a module without Cfg ignores it
+PNR_CFG ?= irz_pkg::IrzLayoutCfg
 PNR_CORES ?= 3
+PNR_UNITS := spmm_src wr_engine_port wr_engine cmd_queue cmd_check cmd_proc \
+             spmv_idx_buf spmv_unit_issue spmv_unit \
+             spmm_gather_pack_row spmm_gather_pack_emit spmm_gather_addr spmm_gather \
+             gemm_feed_job_queue gemm_feed_member gemm_feed \
+             bcache_tags bcache_deliver bcache_data bcache \
+             out_asm
+PNR_BLOCKS_wr_engine := wr_engine_port
+PNR_BLOCKS_cmd_proc := cmd_queue cmd_check
+PNR_BLOCKS_spmv_unit := spmv_idx_buf spmv_unit_issue
+PNR_BLOCKS_spmm_gather := spmm_gather_pack_row spmm_gather_pack_emit spmm_gather_addr
+PNR_BLOCKS_gemm_feed := gemm_feed_job_queue gemm_feed_member
+PNR_BLOCKS_bcache := bcache_tags bcache_deliver bcache_data
+PNR_BLOCK_UNITS := $(sort $(foreach unit,$(PNR_UNITS),$(PNR_BLOCKS_$(unit))))
+
 pnr_top = $(or $(PNR_TOP_$(1)),irz_$(1))
 pnr_list = $(firstword $(wildcard rtl/*/$(call pnr_top,$(1)).f) \
              $(shell grep -l -x -F '$(wildcard rtl/*/$(call pnr_top,$(1)).sv)' rtl/common.f rtl/*/*.f))
+pnr_result = $(abspath $(BUILD)/pnr-$(1))/results/asap7/$(call pnr_top,$(1))/base
+pnr_block_files = $(foreach block,$(PNR_BLOCKS_$(1)),$(call pnr_result,$(block))/$(call pnr_top,$(block))$(2))
+
+# a block keeps its power grid and routing below M6, so that the M6 straps of its parent cross it
+pnr_block_args = $(if $(filter $(1),$(PNR_BLOCK_UNITS)),PDN_TCL=$(abspath syn/pdn_block.tcl) MAX_ROUTING_LAYER=M5) \
+  $(if $(PNR_BLOCKS_$(1)),PDN_TCL=$(abspath syn/pdn_parent.tcl) \
+    IRZ_BLOCK_LEFS="$(call pnr_block_files,$(1),.lef)" IRZ_BLOCK_WC_LIBS="$(call pnr_block_files,$(1),_WC.lib)" \
+    IRZ_BLOCK_BC_LIBS="$(call pnr_block_files,$(1),_BC.lib)" IRZ_BLOCK_GDS="$(foreach block,$(PNR_BLOCKS_$(1)),$(call pnr_result,$(block))/6_final.gds)")
 pnr_flow = $(MAKE) -C $(FLOW_HOME) WORK_HOME=$(abspath $(BUILD)/pnr-$(1)) DESIGN_CONFIG=$(abspath syn/config.mk) \
            IRZ_ROOT=$(CURDIR) IRZ_TOP=$(call pnr_top,$(1)) NUM_CORES=$(PNR_CORES) $(PNR_FLOW_$(1)) \
-           VERILOG_TOP_PARAMS="Cfg irz_pkg::IrzTestCfg $(PNR_PARAMS_$(1))"
-
-# parameters that the parent sets to other than the default at IrzTestCfg
-PNR_PARAMS_spmv_scale := TagW 37
-PNR_PARAMS_spmm_out_pack_row := RowDepth 6
-PNR_PARAMS_spmv_gather_group := GroupSets 4
-PNR_PARAMS_convert_csr_pack := InBytes 32 Region irz_pkg::RegionOut2
-
-# flop RAMs of 4,096 and 2,048 bits, 32 in the accumulator and 16 in the gather cache
-PNR_TOP_accum_ram := irz_ram_1r1w
-PNR_PARAMS_accum_ram := Width 512 Depth 8
-PNR_TOP_spmv_gather_bank := irz_ram_sp
-PNR_PARAMS_spmv_gather_bank := Width 128 Depth 16
+           $(call pnr_block_args,$(1)) VERILOG_TOP_PARAMS="Cfg $(PNR_CFG) $(PNR_PARAMS_$(1))"
 
 # a four-entry register array of 1,089 bits is over the flow's limit for inferred memories
 PNR_FLOW_out_asm := SYNTH_MEMORY_MAX_BITS=8192
 
-# a piece laid out alone brings every bit of its ports out as a pin; these pieces place their pins
-# one track apart instead of two, and the widest of them also get a larger die, which is kept as
-# small as the pins allow because detailed routing takes memory by die area
+# a block laid out alone brings every bit of its ports out as a pin; these place their pins one
+# track apart instead of two, and the widest also get a larger die, which is kept as small as the
+# pins allow because detailed routing takes memory by die area
 PNR_PINS := PLACE_PINS_ARGS="-min_distance 1 -min_distance_in_tracks"
-PNR_FLOW_bcache_fill := $(PNR_PINS) CORE_UTILIZATION=12
-# the 48 register file macros of the read port left no routing room between them at 40% (global
-# routing overflow); the second attempt takes a quarter of the die for cells and wider macro halos
-PNR_FLOW_rd_engine_port := $(PNR_PINS) CORE_UTILIZATION=25 MACRO_PLACE_HALO="4 4"
-PNR_FLOW_rd_engine_client := $(PNR_PINS) CORE_UTILIZATION=12
-PNR_FLOW_block_issue := $(PNR_PINS) CORE_UTILIZATION=12
-PNR_FLOW_wr_engine_ingress := $(PNR_PINS) CORE_UTILIZATION=15
-PNR_FLOW_cmd_seq := $(PNR_PINS) CORE_UTILIZATION=15
-PNR_FLOW_accum_unit := $(PNR_PINS) CORE_UTILIZATION=15
-PNR_FLOW_convert_bcsr_rdch := $(PNR_PINS)
-PNR_FLOW_cmd_apb := $(PNR_PINS)
-PNR_FLOW_gemm_scan_win := $(PNR_PINS)
-# the first layout left -0.8 ps of hold at BC from a flop to a register file's read address
-# after routing, so hold repair keeps a margin; a margin of 20 ps stopped clock tree synthesis at
-# the resizer's buffer limit (2,597 hold buffers on the register files' write data)
-PNR_FLOW_spmv_scale := $(PNR_PINS) HOLD_SLACK_MARGIN=5
-PNR_FLOW_gemm_merge_load := $(PNR_PINS)
-PNR_FLOW_spmv_unit_idx_req := $(PNR_PINS)
-PNR_FLOW_spmv_unit_ctx := $(PNR_PINS)
-PNR_FLOW_gemm_scan_req := $(PNR_PINS)
-PNR_FLOW_meta_colidx := $(PNR_PINS)
-PNR_FLOW_spmv_dispatch := $(PNR_PINS)
-PNR_FLOW_spmm_out_pack_send := $(PNR_PINS) CORE_UTILIZATION=12
+PNR_FLOW_wr_engine_port := $(PNR_PINS) CORE_UTILIZATION=30 MACRO_PLACE_HALO="4 4"
+PNR_FLOW_cmd_queue := $(PNR_PINS)
+PNR_FLOW_spmv_unit_issue := $(PNR_PINS)
 PNR_FLOW_spmm_gather_pack_emit := $(PNR_PINS)
-PNR_FLOW_gemm_feed_intake := $(PNR_PINS)
 PNR_FLOW_gemm_feed_job_queue := $(PNR_PINS)
+PNR_FLOW_bcache_deliver := $(PNR_PINS)
 
 pnr:
 	@[ -n "$(FLOW_HOME)" ] || { echo "FLOW_HOME is not set"; exit 1; }
@@ -291,13 +264,20 @@ pnr:
 	done
 	@$(PYTHON) syn/pnr_table.py $(addprefix $(BUILD)/pnr-,$(or $(UNIT),$(PNR_UNITS)))
 
+# a block ends with its abstract, which its parent reads
 pnr-one-%:
 	@[ -n "$(call pnr_list,$*)" ] || { echo "no file list holds $(call pnr_top,$*)"; exit 1; }
+	@for file in $(call pnr_block_files,$*,.lef); do \
+	  [ -s $$file ] || { echo "block abstract $$file is missing, lay out the block first"; exit 1; }; \
+	done
 	@rm -rf $(BUILD)/pnr-$*; mkdir -p $(BUILD)/pnr-$*
 	@files="$$($(PYTHON) dv/run_tests.py --list-files rtl/common.f $(call pnr_list,$*))"; \
 	$(call pnr_flow,$*) IRZ_VERILOG_FILES="$$files" > $(BUILD)/pnr-$*/flow.log 2>&1 && \
 	$(call pnr_flow,$*) IRZ_VERILOG_FILES="$$files" RUN_SCRIPT=$(abspath syn/pnr_report.tcl) run \
-	  > $(BUILD)/pnr-$*/pnr.rpt 2>&1
+	  > $(BUILD)/pnr-$*/pnr.rpt 2>&1 && \
+	if [ -n "$(filter $*,$(PNR_BLOCK_UNITS))" ]; then \
+	  $(call pnr_flow,$*) IRZ_VERILOG_FILES="$$files" do-generate_abstract > $(BUILD)/pnr-$*/abstract.log 2>&1; \
+	fi
 
 # gate-level checks of irz_spgemm_top at the reduced configuration; the block array stays RTL,
 # because its four block units map to about 5.4 million cells, and the netlist names its black box

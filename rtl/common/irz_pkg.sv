@@ -63,6 +63,28 @@ package irz_pkg;
       MaxWindowRows: 8
   };
 
+  // layout sizes: fewer outstanding bursts, staging words and lookahead than IrzTestCfg, and the
+  // same ram sizes, because a ram of 4,096 bits or less becomes flops
+  localparam irz_cfg_t IrzLayoutCfg = '{
+      NumRdPorts: 4,
+      NumWrPorts: 2,
+      RdIds: 16,
+      WrOutstanding: 8,
+      NumQueues: 16,
+      RingSlots: 8,
+      NumUnits: 4,
+      SpmvCtxPerUnit: 4,
+      StageBlocksPerCtx: 4,
+      GatherLines: 64,
+      BcacheLines: 64,
+      BcacheWays: 4,
+      Lookahead: 8,
+      AccumBlocks: 256,
+      AccumBanks: 8,
+      AwinBytes: 4096,
+      MaxWindowRows: 8
+  };
+
   // fixed widths
 
   localparam int unsigned AxiAddrW = 64;
