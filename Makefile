@@ -210,22 +210,33 @@ endif
 # layout of every unit at irz_pkg::IrzLayoutCfg, one run after another, smallest unit first; a unit
 # is named by its module without the irz_ prefix, PNR_TOP_<unit> names a module whose name differs,
 # and PNR_BLOCKS_<unit> lists the children that are laid out first and then placed in the unit as
-# macros, from the abstract (lef and liberty at WC and BC) that each block run writes at its end;
+# macros, from the abstract (lef and liberty at WC and BC) that each block run writes at its end; a
+# block holds no blocks, because its grid stops at M5 and a parent's reaches its children on M6;
 # slang takes the struct parameter Cfg from the top-level override, and a module without Cfg ignores it
 PNR_CFG ?= irz_pkg::IrzLayoutCfg
 PNR_CORES ?= 3
-PNR_UNITS := spmm_src wr_engine_port wr_engine cmd_queue cmd_check cmd_proc \
+PNR_UNITS := spmm_src \
+             wr_engine_port wr_engine \
              spmv_idx_buf spmv_unit_issue spmv_unit \
+             cmd_queue cmd_check cmd_proc \
              spmm_gather_pack_row spmm_gather_pack_emit spmm_gather_addr spmm_gather \
              gemm_feed_job_queue gemm_feed_member gemm_feed \
              bcache_tags bcache_deliver bcache_data bcache \
+             spmv_gather_bank spmv_gather_group spmv_gather \
+             gemm_scan_win gemm_scan_req gemm_scan_tag gemm_scan_walk gemm_scan_idx \
+             gemm_scan_bfetch_rowptr gemm_scan_bfetch_colidx gemm_scan_bfetch_fill \
+             gemm_merge_load gemm_merge_out gemm_merge_walk gemm_merge_core meta_rowptr meta_colidx meta_fetch \
              out_asm
 PNR_BLOCKS_wr_engine := wr_engine_port
-PNR_BLOCKS_cmd_proc := cmd_queue cmd_check
 PNR_BLOCKS_spmv_unit := spmv_idx_buf spmv_unit_issue
+PNR_BLOCKS_cmd_proc := cmd_queue cmd_check
 PNR_BLOCKS_spmm_gather := spmm_gather_pack_row spmm_gather_pack_emit spmm_gather_addr
 PNR_BLOCKS_gemm_feed := gemm_feed_job_queue gemm_feed_member
 PNR_BLOCKS_bcache := bcache_tags bcache_deliver bcache_data
+PNR_BLOCKS_spmv_gather := spmv_gather_bank spmv_gather_group
+PNR_BLOCKS_meta_fetch := gemm_scan_win gemm_scan_req gemm_scan_tag gemm_scan_walk gemm_scan_idx \
+                         gemm_scan_bfetch_rowptr gemm_scan_bfetch_colidx gemm_scan_bfetch_fill \
+                         gemm_merge_load gemm_merge_out gemm_merge_walk gemm_merge_core meta_rowptr meta_colidx
 PNR_BLOCK_UNITS := $(sort $(foreach unit,$(PNR_UNITS),$(PNR_BLOCKS_$(unit))))
 
 pnr_top = $(or $(PNR_TOP_$(1)),irz_$(1))
@@ -242,6 +253,11 @@ pnr_block_args = $(if $(filter $(1),$(PNR_BLOCK_UNITS)),PDN_TCL=$(abspath syn/pd
 pnr_flow = $(MAKE) -C $(FLOW_HOME) WORK_HOME=$(abspath $(BUILD)/pnr-$(1)) DESIGN_CONFIG=$(abspath syn/config.mk) \
            IRZ_ROOT=$(CURDIR) IRZ_TOP=$(call pnr_top,$(1)) NUM_CORES=$(PNR_CORES) $(PNR_FLOW_$(1)) \
            $(call pnr_block_args,$(1)) VERILOG_TOP_PARAMS="Cfg $(PNR_CFG) $(PNR_PARAMS_$(1))"
+
+# the banks of the gather cache are flop rams of 2,048 bits, and its groups are set by the parent
+PNR_TOP_spmv_gather_bank := irz_ram_sp
+PNR_PARAMS_spmv_gather_bank := Width 128 Depth 16
+PNR_PARAMS_spmv_gather_group := GroupSets 4
 
 # a four-entry register array of 1,089 bits is over the flow's limit for inferred memories
 PNR_FLOW_out_asm := SYNTH_MEMORY_MAX_BITS=8192

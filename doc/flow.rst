@@ -52,7 +52,8 @@ Continuous integration runs ``make lint elab test coverage mutants formal`` thro
      - synthesis of one module through the reference flow, with its worst setup slack
      - ``build/synth-<module>/``
    * - ``pnr [UNIT=<name>]``
-     - layout of each unit at the reduced configuration, run outside CI, with one table row per unit
+     - layout of each unit and block at the layout configuration, run outside CI, with one table
+       row per run
      - ``build/pnr-<name>/``
    * - ``gate``
      - reset check and one top-level test on the synthesized netlist, run outside CI
@@ -732,598 +733,239 @@ the reset stages as false paths. The layout buffers that net and times it with t
 Layout
 ------
 
-``make pnr`` lays out ``irz_spgemm_top`` at the reduced configuration ``IrzTestCfg`` with the stock
-OpenROAD flow on ASAP7, from ``syn/config.mk`` and ``syn/constraint.sdc``, the same files that
-``make synth`` uses. The full design maps to about 11.5 million cells, and the flow places and routes
-about 14,000 cells an hour on four cores. The tag array of the B cache (30,268 cells after layout)
-took 2 h 12 min, of which global routing took 28 min and detailed routing 1 h 32 min with a peak of
-9.6 GB. A unit of the top that is above about 40,000 cells at ``IrzTestCfg`` is therefore laid out
-by its submodules, and ``make pnr`` runs the pieces of ``PNR_UNITS`` one after another.
-``make pnr UNIT=<piece>`` lays out one piece.
+``make pnr`` lays out the units of ``irz_spgemm_top`` with the stock OpenROAD flow on ASAP7, from
+``syn/config.mk`` and ``syn/constraint.sdc``, the files that ``make synth`` uses, at the layout
+configuration ``irz_pkg::IrzLayoutCfg``. A unit of up to about 40,000 cells is laid out whole. A
+larger unit is laid out around its largest children, which are laid out first as blocks of their own
+and then placed in the unit as macros, so that each run places and routes the unit's own logic with
+its children as blocks. ``make pnr`` runs the units and blocks of ``PNR_UNITS`` one after another,
+blocks before their parent, and ``make pnr UNIT=<name>`` runs one. A unit or block is named by its
+module without the ``irz_`` prefix, and ``PNR_TOP_<name>`` names a module whose name differs.
 
-A piece is named by its module without the ``irz_`` prefix. The flow sets ``Cfg`` of the piece to
-``IrzTestCfg`` through its top-level parameter override (``VERILOG_TOP_PARAMS``), which slang takes
-for a struct parameter, and a module without ``Cfg`` ignores it. ``PNR_PARAMS_<piece>`` adds the
-parameters that the parent sets to other values than the defaults, and ``PNR_TOP_<piece>`` names the
-module of a piece that is a common cell. The RAM wrappers map to the same macros as in
-``make synth``. The flow floorplans at 40% core utilization with a placement density of 0.60 and
-a halo of 2 um around each macro. It repairs setup and hold at both corners after clock tree
-synthesis and again after global routing.
+The limit follows from the machine. About 30,000 cells route in an hour on three cores, detailed
+routing takes 7 to 11 GB for 30,000 to 40,000 cells, and a run of 60,000 cells took 18 GB.
 
-A piece laid out alone brings every bit of its ports out as a pin, and the pin placer keeps two
-tracks between pins by default. For the pieces whose pins the die edge at 40% cannot hold,
-``PNR_FLOW_<piece>`` places the pins one track apart, and the six widest pieces also get a core
-utilization of 12% or 15%. A lower utilization is avoided, because detailed routing takes memory by
-die area. The fill stage of the B cache (684 um2 of cells, 4,531 pins) held 9.7 GB in detailed
-routing at 3%. ``PNR_FLOW_<piece>`` also holds other flow settings of one piece.
+The flow sets ``Cfg`` through its top-level parameter override (``VERILOG_TOP_PARAMS``), which slang
+takes for a struct parameter, and a module without ``Cfg`` ignores it. ``PNR_PARAMS_<name>`` adds
+parameters that the parent sets to other values than the defaults. The RAM wrappers map to the same
+macros as in ``make synth``. The flow floorplans at 40% core utilization with a placement density of
+0.60 and a halo of 2 um around each macro, and repairs setup and hold at both corners after clock
+tree synthesis and again after global routing. ``PNR_FLOW_<name>`` holds the flow settings of one
+run, such as pins one track apart (``PLACE_PINS_ARGS``) for a block whose pins the die edge at 40%
+cannot hold, or a lower utilization.
 
 After the flow ends, ``syn/pnr_report.tcl`` loads the final database with the extracted parasitics
-and writes ``build/pnr-<piece>/pnr.rpt``. ``syn/pnr_table.py`` then prints one row per piece from
-that report and from the last iteration of the detailed router. A piece meets the layout checks when
-every signal net has a wire, the router leaves no DRC violation and neither setup nor hold slack is
+and writes ``build/pnr-<name>/pnr.rpt``. ``syn/pnr_table.py`` then prints one row per run from that
+report and from the last iteration of the detailed router. A run meets the layout checks when every
+signal net has a wire, the router leaves no DRC violation and neither setup nor hold slack is
 negative at WC or BC. A missing report, a missing figure, a figure given twice, a slack of OpenSTA's
 infinity (a corner without constrained paths) or a line that cannot be parsed fails the target, as
-does a piece that misses a check.
+does a run that misses a check.
 
-Pieces
+Layout configuration
+~~~~~~~~~~~~~~~~~~~~
+
+``IrzLayoutCfg`` is ``IrzTestCfg`` with three fields lowered to the smallest values that the units
+accept. Tests do not run at this configuration. Each value passes the parameter checks of the units
+in synthesis.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - ``IrzTestCfg``
+     - ``IrzLayoutCfg``
+     - Units that shrink
+   * - ``WrOutstanding``
+     - 16
+     - 8
+     - write engine (B tag queues)
+   * - ``StageBlocksPerCtx``
+     - 8
+     - 4, the least that holds a 4-beat burst
+     - SpMV units (staging)
+   * - ``Lookahead``
+     - 16
+     - 8
+     - SpMV units (index lookahead), B cache (lookahead queue)
+
+The other fields stay at their ``IrzTestCfg`` values. The queue and ring counts are fixed by the
+register map, the port counts by the port lists, and ``NumUnits`` by the column-to-unit map of the
+A feed. The remaining sizes set RAMs that become flops once they fall to 4,096 bits or less, so a
+smaller value gives more cells. At ``RdIds`` 8 the read engine synthesized to 875,343 cells against
+521,779 at 16, because the reorder banks of each port left their macros. At ``BcacheLines`` 16 the
+B cache came to 325,170 cells, and at ``AwinBytes`` 1,024 the A feed to 167,396. The RTL rejects
+``GatherLines`` 32 (the set select of the gather cache needs 8 sets) and ``SpmvCtxPerUnit`` 2 (the
+done queue of the row sum stage needs a FIFO RAM of four entries). ``AccumBlocks`` 256 is already
+the smallest size that the accumulator drain accepts. The rest of the design is datapath of fixed
+width (64-byte beats, 4x4 blocks, FMA lanes), which no field changes.
+
+Blocks
 ~~~~~~
 
-Each distinct module is laid out once, however many instances it has. Where the instances of a
-module differ only in an index parameter, the instance with the default index is taken (client 0 of
-the read engine, port 0 of the write engine, unit 0 of the accumulator). Where they differ in
-size, the default is taken for the index request of the CSR converter and the value channel of the
-BCSR converter, and the value packer (``InBytes`` 32) for the CSR packers. The FMA lanes of the
-block unit are also the lanes of the scaling stage (``irz_scale_lanes``) and of the vector unit
-(``irz_vec_lanes``), and the pieces ``fma_fp32`` and ``fma_fp64`` cover all three.
-``irz_meta_rowptr`` serves the metadata fetcher, the block-row scan and the CSR converter, and the
-output assembler holds the two ``irz_out_pack`` packers that the BCSR writer also uses.
+``PNR_BLOCKS_<unit>`` lists the children that a unit places as macros. Each block run ends with the
+flow's ``do-generate_abstract`` step, which writes the block's abstract LEF and a liberty timing
+model at each corner (``<module>.lef``, ``<module>_WC.lib``, ``<module>_BC.lib``) from the final
+database and its extracted parasitics. The parent run adds the abstracts to ``ADDITIONAL_LEFS``, the
+WC models to ``ADDITIONAL_LIBS`` and the BC models to ``BC_LIB_FILES``, and the final layouts to
+``ADDITIONAL_GDS`` (``IRZ_BLOCK_*`` in ``syn/config.mk``). Synthesis reads the slow models with the
+other liberty files, and the slang frontend then keeps every instance of a module that is a liberty
+cell as a black box. A parent run fails at its start when a block's abstract is missing. A block
+holds no blocks of its own, because its parent's grid reaches it only on M6, so the metadata fetcher
+takes the children of its row scan and k-merge as its blocks.
 
-The units come in the order of their worst setup slack in full-size synthesis, least first, for the
-B cache, the read engine, the block array, the scaling stage and the metadata fetcher. The other
-units follow, and within a unit the pieces go from small to large. The cells come from the gate-level
-synthesis at ``IrzTestCfg`` (Synthesis by parts, below). Modules that have changed since that run,
-or that it did not keep as modules of their own, were synthesized alone with ``make synth`` and the
-parameters of the piece. So was the scaling stage, with its FMA lanes as black boxes of nominal cost
-(``SYNTH_BLACKBOXES``), as ``dv/gate/synth.sh`` treats its parts. The lanes take the figures of the
-full-size synthesis, because they do not depend on ``Cfg``. The time is that of the tag array scaled
-by the cell count, for four cores, and at least 10 minutes.
+The power grid of a block (``syn/pdn_block.tcl``) stops at M5, with its pins on M5, and the block is
+routed up to M5 (``MAX_ROUTING_LAYER``). The grid of a parent (``syn/pdn_parent.tcl``) adds M6 straps
+that cross every block and connect to its M5 pins, and ties the M4 pins of the RAM macros to M5, as
+the platform grid does.
+
+A block is chosen by module name, and one abstract serves every instance of that module in the
+parent. A child can therefore be a block only when all its instances in the parent have the same
+parameters. The read clients (``Client``), the accumulator units (``Unit``), the lane groups of the
+scaling stage (``HasFp64``), the write ingress stages (``Port``) and the packers of the output
+assembler and of the CSR converter (``EntryBytes``, ``InBytes``, ``Region``) differ by parameter, so
+they stay in their parent's run.
+
+Plan
+~~~~
+
+The table gives each unit in the order of its size, with the blocks that its run places and the cells
+of the run itself. Cells come from ``make synth`` at ``IrzLayoutCfg``, and for the units that no field
+of the layout configuration changes, from the gate-level synthesis at ``IrzTestCfg`` (Synthesis by
+parts, below) or the full-size synthesis of the lanes. A run's own cells are the unit's cells less
+those of its blocks, and include its flop FIFOs and RAM wrappers.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
+     - Cells
      - ``UNIT``
-     - Instances
-     - Cells
-     - Estimated time
-     - Status
-   * - ``irz_bcache``
-     - ``bcache_fill``
-     - 1
-     - 6,191
-     - 25 min
-     - laid out
-   * -
-     - ``bcache_deliver``
-     - 1
-     - 20,579
-     - 1.5 h
-     - laid out
-   * -
-     - ``bcache_tags``
-     - 1
-     - 29,035
-     - 2.1 h
-     - laid out
-   * -
-     - ``bcache_data``
-     - 1
-     - 52,477
-     - 3.8 h
-     - not yet run
-   * - ``irz_rd_engine``
-     - ``rd_engine_port``
-     - 4
-     - 16,466
-     - 1.2 h
-     - first attempt stopped in global routing with congestion, second stopped in detailed routing
-       for memory
-   * -
-     - ``rd_engine_client``
-     - 20
-     - 22,487
-     - 1.6 h
-     - not yet run
-   * - ``irz_block_array``
-     - ``mac_int8``
-     - 256
-     - 1,205
-     - 10 min
-     - laid out
-   * -
-     - ``block_issue``
-     - 4
-     - 4,794
-     - 20 min
-     - laid out
-   * -
-     - ``fma_fp32``
-     - 304
-     - 10,096
-     - 45 min
-     - laid out
-   * -
-     - ``fma_fp64``
-     - 80
-     - 34,889
-     - 2.5 h
-     - laid out
-   * - ``irz_scale``
-     - ``spmm_out_pack_send``
-     - 1
-     - 7,603
-     - 35 min
-     - stopped in detailed routing by the kernel for memory, not run again
-   * -
-     - ``spmv_scale``
-     - 1
-     - 9,681
-     - 40 min
-     - laid out at the second attempt, with a hold margin
-   * -
-     - ``spmm_out_read_c_walk``
-     - 1
-     - 10,191
-     - 45 min
-     - not yet run
-   * -
-     - ``spmm_out_read_c_row``
-     - 4
-     - 15,579
-     - 1.1 h
-     - not yet run
-   * -
-     - ``spmm_out_pack_row``
-     - 4
-     - 29,097
-     - 2.1 h
-     - not yet run
-   * -
-     - ``spmv_ywrite``
-     - 1
-     - 32,101
-     - 2.3 h
-     - not yet run
-   * - ``irz_meta_fetch``
-     - ``gemm_merge_load``
-     - 1
-     - 5,285
-     - 25 min
-     - not yet run
-   * -
-     - ``gemm_scan_win``
-     - 1
-     - 5,347
-     - 25 min
-     - not yet run
-   * -
-     - ``gemm_scan_req``
-     - 1
-     - 5,435
-     - 25 min
-     - not yet run
-   * -
-     - ``gemm_scan_tag``
-     - 1
-     - 8,178
-     - 35 min
-     - not yet run
-   * -
-     - ``gemm_merge_out``
-     - 1
-     - 12,313
-     - 55 min
-     - not yet run
-   * -
-     - ``gemm_scan_walk``
-     - 1
-     - 14,298
-     - 1.0 h
-     - not yet run
-   * -
-     - ``gemm_scan_idx``
-     - 1
-     - 20,467
-     - 1.5 h
-     - not yet run
-   * -
-     - ``meta_colidx``
-     - 1
-     - 22,211
-     - 1.6 h
-     - not yet run
-   * -
-     - ``gemm_scan_bfetch_colidx``
-     - 1
-     - 22,711
-     - 1.7 h
-     - not yet run
-   * -
-     - ``gemm_scan_bfetch_fill``
-     - 1
-     - 23,668
-     - 1.7 h
-     - not yet run
-   * -
-     - ``gemm_scan_bfetch_rowptr``
-     - 1
-     - 26,388
-     - 1.9 h
-     - not yet run
-   * -
-     - ``gemm_merge_walk``
-     - 1
-     - 29,249
-     - 2.1 h
-     - not yet run
-   * -
-     - ``meta_rowptr``
-     - 3
-     - 34,904
-     - 2.5 h
-     - not yet run
-   * -
-     - ``gemm_merge_core``
-     - 1
-     - 52,553
-     - 3.8 h
-     - not yet run
-   * - ``irz_spmv_path``
-     - ``spmv_dispatch``
-     - 1
-     - 841
-     - 10 min
-     - laid out
-   * -
-     - ``spmv_unit_idx_req``
-     - 4
-     - 4,232
-     - 20 min
-     - laid out
-   * -
-     - ``spmv_stage``
-     - 4
-     - 6,007
-     - 25 min
-     - not yet run
-   * -
-     - ``spmv_unit_ctx``
-     - 4
-     - 7,071
-     - 30 min
-     - not yet run
-   * -
-     - ``spmv_gather_bank``
-     - 16
-     - 11,755
-     - 50 min
-     - not yet run
-   * -
-     - ``spmv_unit_sum``
-     - 4
-     - 17,383
-     - 1.3 h
-     - not yet run
-   * -
-     - ``spmv_gather_group``
-     - 2
-     - 20,900
-     - 1.5 h
-     - not yet run
-   * -
-     - ``spmv_idx_buf``
-     - 4
-     - 26,191
-     - 1.9 h
-     - not yet run
-   * -
-     - ``spmv_unit_issue``
-     - 4
-     - 27,922
-     - 2.0 h
-     - not yet run
-   * - ``irz_wr_engine``
-     - ``wr_engine_ingress``
-     - 2
-     - 7,794
-     - 35 min
-     - not yet run
-   * -
-     - ``wr_engine_port``
-     - 2
-     - 23,548
-     - 1.7 h
-     - not yet run
-   * - ``irz_accum``
-     - ``accum_unit``
-     - 4
-     - 17,561
-     - 1.3 h
-     - not yet run
-   * -
-     - ``accum_drain``
-     - 1
-     - 23,656
-     - 1.7 h
-     - not yet run
-   * -
-     - ``accum_ram``
-     - 32
-     - 24,233
-     - 1.8 h
-     - not yet run
-   * - ``irz_convert``
-     - ``convert_csr_req``
-     - 2
-     - 1,372
-     - 10 min
-     - laid out
-   * -
-     - ``convert_bcsr_rdch``
-     - 2
-     - 1,836
-     - 10 min
-     - laid out
-   * -
-     - ``convert_bcsr_merge``
-     - 1
-     - 11,980
-     - 50 min
-     - not yet run
-   * -
-     - ``convert_csr_pack``
-     - 3
-     - 16,110
-     - 1.2 h
-     - not yet run
-   * -
-     - ``convert_bcsr_lane``
-     - 4
-     - 32,319
-     - 2.3 h
-     - not yet run
-   * -
-     - ``convert_bcsr_rowptr``
-     - 1
-     - 37,581
-     - 2.7 h
-     - not yet run
-   * -
-     - ``convert_bcsr_vpack``
-     - 1
-     - 58,478
-     - 4.3 h
-     - not yet run
-   * - ``irz_vec_unit``
-     - ``vec_fetch``
-     - 2
-     - 1,101
-     - 10 min
-     - laid out
-   * -
-     - ``vec_dot``
-     - 1
-     - 10,777
-     - 45 min
-     - not yet run
-   * - ``irz_gemm_feed``
-     - ``gemm_feed_abuf``
-     - 1
-     - 2,383
-     - 10 min
-     - stopped in detailed routing to free the machine, not run again
-   * -
-     - ``gemm_feed_intake``
-     - 1
-     - 10,823
-     - 45 min
-     - not yet run
-   * -
-     - ``gemm_feed_job_queue``
-     - 4
-     - 13,164
-     - 55 min
-     - not yet run
-   * -
-     - ``gemm_feed_load``
-     - 1
-     - 15,990
-     - 1.2 h
-     - not yet run
-   * -
-     - ``gemm_feed_member``
-     - 1
-     - 27,651
-     - 2.0 h
-     - not yet run
-   * - ``irz_spmm_gather``
-     - ``spmm_gather_issue``
-     - 4
-     - 2,260
-     - 10 min
-     - laid out
-   * -
-     - ``spmm_gather_pack_row``
-     - 4
-     - 10,549
-     - 45 min
-     - not yet run
-   * -
-     - ``spmm_gather_pack_emit``
-     - 1
-     - 12,402
-     - 55 min
-     - laid out
-   * -
-     - ``spmm_gather_addr``
-     - 1
-     - 22,083
-     - 1.6 h
-     - not yet run
-   * - ``irz_cmd_proc``
-     - ``cmd_queue``
-     - 16
-     - 2,657
-     - 10 min
-     - laid out
-   * -
-     - ``cmd_apb``
-     - 1
-     - 2,814
-     - 10 min
-     - laid out
-   * -
-     - ``cmd_record``
-     - 1
-     - 7,312
-     - 30 min
-     - not yet run
-   * -
-     - ``cmd_seq``
-     - 1
-     - 8,872
-     - 40 min
-     - not yet run
-   * -
-     - ``cmd_check``
-     - 1
-     - 40,087
-     - 2.9 h
-     - not yet run
+     - Blocks (instances, cells each)
+     - Cells of the run
+     - Route
+   * - ``irz_spgemm_top``, own logic
+     - 3,911
+     - ``spgemm_top``
+     - every unit below and the block array
+     - 3,911
+     - waits for every unit
+   * - ``irz_spmv_path``, own logic
+     - 9,370
+     - ``spmv_path``
+     - ``spmv_unit`` (4), ``spmv_gather``, ``scale``
+     - about 10,300 with the row dispatch
+     - waits for the scaling stage
    * - ``irz_spmm_src``
+     - 29,038
      - ``spmm_src``
-     - 1
-     - 22,560
-     - 1.6 h
-     - not yet run
+     - none
+     - 29,038
+     - whole
    * - ``irz_out_asm``
+     - 51,072
      - ``out_asm``
-     - 1
-     - 44,874
-     - 3.3 h
-     - not yet run
-
-The 66 pieces within the limit take about 77 hours one after another. Three pieces are above it, and
-each is a module whose only submodules are flop FIFOs or RAM wrappers.
-
-.. list-table::
-   :header-rows: 1
-
-   * - ``UNIT``
-     - Cells
-     - Largest parts
-   * - ``convert_bcsr_vpack``
-     - 58,478
-     - own logic 10,658, four beat queues of 11,955
-   * - ``gemm_merge_core``
-     - 52,553
-     - own logic 33,785, two FIFOs 12,324, two flop RAMs 6,444
-   * - ``bcache_data``
-     - 52,477
-     - own logic 52,405 around eight RAM wrappers
-
-A FIFO cannot be laid out alone, because its entry type is a type parameter, and slang overrides
-only value parameters from the command line. At the rate and memory of the tag array these pieces
-take 3.8 to 4.3 hours each and need 16 to 18 GB in detailed routing. The SPMM output packer, the
-old C reader, the SPMM gather packer, the B fetch of the row scan and the A feed dispatcher were
-above the limit too (119,738, 72,597, 52,424, 72,301 and 64,125 cells). Each was split in the RTL
-into a parent that only connects its submodules and pieces of one row, one stage or one block unit
-each. Each new parent was proved equivalent to its former version with eqy when it was split, and
-those eqy configurations are not kept in the repository.
-
-Logic outside the pieces
-~~~~~~~~~~~~~~~~~~~~~~~~
-
-The stock flow can lay out a parent around its submodules. The ``BLOCKS`` variable of the flow's
-Makefile hardens each named module through its own configuration into an abstract LEF and Liberty
-view, and the parent then places it as a macro, with the module read as a black box. This is not
-used, for three reasons. One abstract serves every instance of a module name, while the instances of
-one module differ by parameter (the 20 read clients). Every block is laid out again in the run of its
-parent. A parent holds up to 37 blocks (the accumulator). The logic that a parent holds outside its
-pieces is therefore not laid out. It is listed below per instance, with the FIFOs and RAM wrappers
-that are direct children of the parent.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Module
-     - Logic not laid out
-     - Cells
-   * - ``irz_block_array``
-     - operand group buffers and their read multiplexers
-     - about 408,700
-   * - ``irz_scale_lanes``
-     - four instances, each without its FMA lanes
-     - 37,021 to 41,020
-   * - ``irz_block_unit``
-     - four instances, each without its 144 lanes
-     - 69,857
-   * - ``irz_vec_lanes``
-     - own logic without its 24 FMA lanes
-     - 64,512
-   * - ``irz_bcache``
-     - own logic, look-ahead, pin and group FIFOs
-     - 39,137
-   * - ``irz_spmv_gather``
-     - own logic and its FIFOs
-     - 39,677
-   * - ``irz_accum``
-     - own logic
-     - 38,667
-   * - ``irz_spmm_gather``
-     - own logic, beat and plan FIFOs
-     - 22,724
-   * - ``irz_convert_csr``
-     - own logic, FIFOs and RAM wrappers
-     - 21,920
-   * - ``irz_convert_bcsr_write``
-     - own logic and output FIFOs
-     - 21,653
-   * - ``irz_convert_csr_emit``, ``irz_convert_csr_pass``
-     - the whole modules, whose ``emit_pass_t`` is a type parameter
-     - 14,421, 7,944
-   * - ``irz_convert``, ``irz_convert_bcsr``
-     - own logic and the record queue
-     - 13,824
-   * - ``irz_scale``, ``irz_spmm_out``
-     - own logic
-     - 10,543, 9,698
-   * - ``irz_vec_unit``
-     - own logic and output FIFO
-     - 9,536
-   * - ``irz_gemm_scan``
-     - own logic and its FIFOs
-     - 6,340
-   * - ``irz_spgemm_top``
-     - own logic and reset synchronizer
-     - 5,625
+     - none, its two packers differ by parameter
+     - 51,072
+     - whole, above the limit
+   * - ``irz_wr_engine``
+     - 60,737
+     - ``wr_engine``
+     - ``wr_engine_port`` (2, 20,516)
+     - 19,705
+     - blocks
+   * - ``irz_spmv_unit``
+     - 84,826
+     - ``spmv_unit``
+     - ``spmv_idx_buf`` (21,439), ``spmv_unit_issue`` (27,714)
+     - 35,673
+     - blocks
    * - ``irz_cmd_proc``
-     - own logic and ring RAM
-     - 4,377
-   * - ``irz_spmv_path``
-     - own logic
-     - about 1,900
-   * - ``irz_rd_engine``, ``irz_wr_engine``, ``irz_meta_fetch``, ``irz_gemm_feed``, ``irz_spmv_unit``
-     - own logic
-     - 1,670, 1,052, 865, 418, 8
-   * - ``irz_gemm_scan_bfetch``, ``irz_spmm_out_pack``, ``irz_spmm_out_read_c``,
-       ``irz_gemm_feed_dispatch``
-     - own logic
-     - 1,128, 580, 80, 7
+     - 106,699
+     - ``cmd_proc``
+     - ``cmd_queue`` (16, 2,664), ``cmd_check`` (40,287)
+     - 23,739
+     - blocks
+   * - ``irz_spmm_gather``
+     - 115,761
+     - ``spmm_gather``
+     - ``spmm_gather_pack_row`` (4, 10,677), ``spmm_gather_pack_emit`` (12,402), ``spmm_gather_addr`` (22,205)
+     - 38,428
+     - blocks
+   * - ``irz_gemm_feed``
+     - 116,435
+     - ``gemm_feed``
+     - ``gemm_feed_job_queue`` (4, 13,179), ``gemm_feed_member`` (27,709)
+     - 36,010
+     - blocks
+   * - ``irz_bcache``
+     - 135,375
+     - ``bcache``
+     - ``bcache_tags`` (25,860), ``bcache_deliver`` (20,571), ``bcache_data`` (53,212)
+     - 35,732
+     - blocks, ``bcache_data`` above the limit
+   * - ``irz_spmv_gather``
+     - 265,664
+     - ``spmv_gather``
+     - ``spmv_gather_bank`` (16, ``irz_ram_sp`` of 16 x 128 bits in flops, 11,755), ``spmv_gather_group`` (2, 19,095)
+     - 39,389
+     - blocks
+   * - ``irz_meta_fetch``
+     - 337,032
+     - ``meta_fetch``
+     - ``gemm_scan_win`` (5,385), ``gemm_scan_req`` (5,431), ``gemm_scan_tag`` (8,180), ``gemm_scan_walk`` (14,032), ``gemm_scan_idx`` (20,390), ``gemm_scan_bfetch_rowptr`` (26,574), ``gemm_scan_bfetch_colidx`` (22,807), ``gemm_scan_bfetch_fill`` (23,580), ``gemm_merge_load`` (5,210), ``gemm_merge_out`` (11,508), ``gemm_merge_walk`` (28,952), ``gemm_merge_core`` (52,289), ``meta_rowptr`` (2, 34,698), ``meta_colidx`` (21,548)
+     - 21,843
+     - blocks, ``gemm_merge_core`` above the limit
+   * - ``irz_convert``
+     - 425,867
+     - ``convert``
+     - ``convert_bcsr_lane`` (4, 32,319), ``convert_bcsr_rowptr`` (37,581), ``convert_bcsr_vpack`` (58,478), ``convert_bcsr_merge`` (11,980), ``meta_rowptr`` (34,904)
+     - about 154,000
+     - above the limit: the CSR side and its packers stay in the run
+   * - ``irz_rd_engine``
+     - 521,779
+     - ``rd_engine``
+     - ``rd_engine_port`` (4, 16,466)
+     - about 456,000 with the 20 read clients
+     - above the limit: the clients differ by ``Client``
+   * - ``irz_vec_unit``
+     - 608,503
+     - ``vec_unit``
+     - ``fma_fp32`` (16, 10,096), ``fma_fp64`` (8, 34,889), ``vec_dot`` (10,777)
+     - about 76,000 with the lane group
+     - above the limit: the lane group's own logic is 64,512 cells
+   * - ``irz_accum``
+     - 914,340
+     - ``accum``
+     - ``accum_ram`` (32, ``irz_ram_1r1w`` of 8 x 512 bits in flops, 24,233), ``accum_drain`` (23,656)
+     - about 115,000 with the four units
+     - above the limit: the units differ by ``Unit``
+   * - ``irz_scale``
+     - 1,126,314
+     - ``scale``
+     - ``fma_fp32`` (32), ``fma_fp64`` (8), ``spmm_out_pack_row`` (4, 29,097), ``spmm_out_read_c_row`` (4, 15,579), ``spmv_ywrite`` (32,101)
+     - over 190,000 with the four lane groups
+     - above the limit: the lane groups differ by ``HasFp64``
+   * - ``irz_block_unit`` (one of four)
+     - about 1,351,345
+     - ``block_unit``
+     - ``fma_fp32`` (64), ``fma_fp64`` (16), ``mac_int8`` (64, 1,205), ``block_issue`` (5,739)
+     - about 64,100
+     - above the limit
 
-The figure of the block array is that of its full-size synthesis less four issue stages, because the
-array level does not depend on ``Cfg`` beyond ``NumUnits``. The gather cache figure predates the
-latest change of its directory.
+Within the limit, the plan holds 36 runs of 783,925 cells in all, about 26 hours one after another
+on three cores: the SPMM source whole, and the write engine, the SpMV unit, the command processor,
+the SPMM gather, the A feed, the B cache, the gather cache and the metadata fetcher with their
+blocks. Three runs are above the limit and need about 16 GB each in detailed routing: the output
+assembler, whose two packers differ by parameter, the data banks of the B cache (``bcache_data``)
+and the k-merge core (``gemm_merge_core``), whose only children are FIFOs and RAM wrappers. The B
+cache and the metadata fetcher wait for them.
+
+The other units keep more than the limit in their own run, because their repeated children differ by
+an index parameter (read engine, accumulator, scaling stage) or because the parent of a set of lanes
+holds much logic of its own (the lane group of the vector unit and each block unit). The converter's
+CSR side keeps its packers, which differ by parameter. These units need an RTL change before they can
+be laid out on this machine, and the SpMV path and the top's glue wait for them (doc/known_issues.rst).
 
 Port delays
 ~~~~~~~~~~~
@@ -1350,8 +992,8 @@ from a flop to an output, and 1,660 ps for a path from an input straight to an o
 delay stands for a flop of the neighbour that drives the port directly, so hold is checked at BC
 with no margin from outside.
 
-The neighbour's flops hang off the same balanced clock tree as the piece's own, so every port delay
-is taken from the clock arrival at one flop of the piece (``-reference_pin``, the first clock pin
+The neighbour's flops hang off the same balanced clock tree as the run's own, so every port delay
+is taken from the clock arrival at one flop of the run (``-reference_pin``, the first clock pin
 that ``all_registers`` returns). Before clock tree synthesis the clocks are ideal and the delays
 count from the edge at ``clk_i``. After it, the delays move with the insertion delay of the tree.
 Counted from the ideal edge instead, the minimum input delay arrives a whole insertion delay ahead of
@@ -1363,29 +1005,31 @@ under the earlier constraints, which are stricter for hold at the ports. The res
 the flow buffers its net after placement, and its recovery and removal checks at the flops with
 asynchronous reset are part of the setup and hold slack.
 
+
 Layout results
 ~~~~~~~~~~~~~~
 
-``syn/pnr_table.py`` prints the figures below, cells and area without fill and tap cells. The
-tag array, the fill stage of the B cache and the operand issue stage were laid out on four cores,
-the first attempt at the scaling stage on three, and the other pieces on two. The FP32 lane took
-longer than its estimate of 45 minutes on four cores, and its detailed routing used little more
-than one core. The pieces from the delivery stage of the B cache on were laid out three at a time
-on the eight cores of the machine, so their run times are longer than a run alone would take. The
-first four rows were laid out with the port delays taken from the ideal clock edge, and the others
-with the delays taken from the clock arrival at a flop of the piece (Port delays, above). Pins one
-track apart and the lower utilizations are the ``PNR_FLOW_<piece>`` settings above. The delivery
-stage of the B cache needed 7.1 GB in detailed routing, the scaling stage 4.9 GB, the emit stage of
-the SPMM gather packer 4.6 GB and the other pieces of the last rows less than 2.2 GB.
+``syn/pnr_table.py`` prints the figures below, cells and area without fill and tap cells, for the runs
+at ``IrzLayoutCfg``. A block's macros count as one cell each in its parent's row. Every run used
+three cores (``PNR_CORES``).
 
-The first layout of the scaling stage missed hold at BC by 0.8 ps, on the path from
-``read_addr_q`` of its pending queue to the read address of one ``fakeregfile_32x46`` macro. The
-macro's hold time is 50 ps and its clock arrives 38 ps after the flop's. Hold repair had already
-put a buffer on the path, and routing took back the last picosecond. A second run with a hold
-margin of 20 ps in repair (``HOLD_SLACK_MARGIN``) stopped in clock tree synthesis, because the
-margin applied to every write data pin of the register files and repair reached the resizer's
-buffer limit after 2,597 hold buffers. The row below is the run with a margin of 5 ps, which meets
-every check with 6.6 ps of hold slack at BC.
+No run has finished yet.
+
+Earlier layouts of pieces
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Before the layout configuration and blocks were used, each unit above 40,000 cells was split into
+submodule pieces, 69 in all, laid out alone at ``IrzTestCfg`` with the platform's power grid and
+routing up to M7. A piece does not lay out its parent's logic, and its layout cannot serve as a
+block. The 17 pieces below met every check. The tag array, the fill stage of the B cache and the
+operand issue stage were laid out on four cores, the first attempt at the scaling stage and the FP64
+lane on three, and the other pieces on two, from the delivery stage of the B cache on three at a
+time. The first four rows were laid out with the port delays taken from the ideal clock edge, and
+the others with the delays taken from the clock arrival at a flop of the piece (Port delays, above).
+The scaling stage (``spmv_scale``) missed hold at BC by 0.8 ps at its first attempt, on the path from
+``read_addr_q`` of its pending queue to the read address of one ``fakeregfile_32x46`` macro, and met
+every check at the second with a hold margin of 5 ps in repair (``HOLD_SLACK_MARGIN``). A margin of
+20 ps had stopped clock tree synthesis at the resizer's buffer limit after 2,597 hold buffers.
 
 .. list-table::
    :header-rows: 1
@@ -1535,26 +1179,11 @@ every check with 6.6 ps of hold slack at BC.
      - 0
      - 39 min
 
-In the final constraints of each piece in the table, every port except ``clk_i`` carries its own
-minimum and maximum delay, ``rst_ni`` included. The first runs of ``block_issue`` and
-``spmv_unit_ctx`` stopped in pin placement at 40%, before the pin settings above were added. The run
-of ``bcache_fill`` at 3% was stopped in detailed routing for its memory. The first layout of
-``rd_engine_port`` (48 ``fakeregfile_32x46`` macros at 43% utilization) stopped in global routing
-with congestion after 30 extra iterations, and clock tree synthesis left one hold violation of
--81.3 ps at a flop fed straight from the ports. The second attempt, at 25% with a macro halo of
-4 um, finished global routing without overflow (25% of the routing resources used, 611 mm of wire),
-but detailed routing was stopped by the kernel at 11.1 GB, 22 minutes into its first pass, while
-two other layouts shared the machine. A run with a halo of 8 um had stopped in macro placement
-after 2 minutes, because the 48 macros with that halo did not leave room for the cells. The A
-buffer of the A feed (``gemm_feed_abuf``) was stopped in its second pass of detailed routing after
-70 minutes at 9.2 GB, to free the machine for other checks. The send stage of the SPMM output
-packer (``spmm_out_pack_send``) was stopped by the kernel at 5.3 GB in its third pass of detailed
-routing, with 2 violations left, when the machine ran short of memory. The FP64 lane (``fma_fp64``) was laid out
-on three cores with a peak of 10.4 GB in detailed routing. The flop RAM of the accumulator
-(``accum_ram``) was stopped in detailed routing after 33 minutes at 6.9 GB, to free the machine for
-the tests. ``make pnr`` does not yet pass,
-because most pieces have not been run, three pieces are above the limit and the logic outside the pieces is not laid
-out.
+Four piece runs were stopped in detailed routing and not run again: the read engine port at 25%
+utilization (by the kernel at 11.1 GB while two other layouts shared the machine, after a first
+attempt at 43% had stopped in global routing with congestion), the A buffer of the A feed after 70
+minutes at 9.2 GB and the flop RAM of the accumulator after 33 minutes at 6.9 GB (both to free the
+machine), and the send stage of the SPMM output packer (by the kernel at 5.3 GB).
 
 Gate-level simulation
 ---------------------

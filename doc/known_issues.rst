@@ -13,14 +13,9 @@ Features not in this build
    * - Item
      - Reason
    * - ``make pnr``, ``make gate``
-     - Not complete. 17 of the 69 pieces in doc/flow.rst are laid out and meet every check, and all
-       but the FP64 lane were laid out before the reset stages and boundary registers were added to
-       the units. Four runs were stopped in detailed routing and have not been run again: the read
-       engine port (Read engine port layout, below) and the send stage of the SPMM output packer, both
-       by the kernel for memory while other layouts or CI shared the machine, and the A buffer of the
-       A feed and the flop RAM of the accumulator, to free the machine for other checks. The other 45
-       pieces within the limit have not been run, about 65 hours on four cores one after another, and
-       three pieces are above the limit (below). The netlist of the top at ``IrzTestCfg`` (5,127,559
+     - Not complete. The layout plan in doc/flow.rst holds 36 runs within the limit at
+       ``IrzLayoutCfg``, of which none has finished, and three above it. The others, about 26 hours on three
+       cores one after another, have not been run. The netlist of the top at ``IrzTestCfg`` (5,127,559
        cells without the block array, ``make gate``) passed the top-level test ``spmv_hand_fp32_4x4``
        in Verilator (``make gate-test``) and the reset check in Icarus (``make gate-reset``), before
        the RTL split of five layout pieces and before the reset stages and boundary registers. Neither
@@ -28,22 +23,23 @@ Features not in this build
        outputs (3,049,126 cells), because Icarus cannot hold the whole netlist, and needs a memory
        limit of 16 GB. The block array is RTL, not gates, in both checks, because its four block
        units map to about 5.4 million cells. Only one top-level test has run on the gates.
-   * - Layout pieces above the limit
-     - Three pieces are above 50,000 cells at ``IrzTestCfg``: ``convert_bcsr_vpack`` 58,478,
-       ``gemm_merge_core`` 52,553 and ``bcache_data`` 52,477. Their only submodules are flop FIFOs,
-       whose type parameter cannot be set from the flow, or RAM wrappers, so only an RTL change can
-       split them further, as was done for the SPMM output packer, the old C reader, the SPMM gather
-       packer, the B fetch of the row scan and the A feed dispatcher. Scaled from the tag array, they
-       would need 16 to 18 GB in detailed routing. ``out_asm`` (44,874) and ``cmd_check`` (40,087)
-       are just above 40,000 and are kept whole in the plan.
-   * - Logic outside the layout pieces
-     - The logic of each parent outside its pieces is not laid out, because the flow's hierarchical
-       mode (``BLOCKS``) is not used: the block array level (about 408,700 cells), the four block
-       units without their lanes (69,857 each), the four lane groups of the scaling stage (37,000 to
-       41,000 each), the vector lanes (64,512), the B cache (39,137), the gather cache (39,677), the
-       accumulator (38,667) and smaller parents listed in doc/flow.rst. ``convert_csr_emit``
-       (14,421) and ``convert_csr_pass`` (7,944) are not laid out, because their type parameter
-       cannot be set from the flow.
+   * - Layout runs above the limit
+     - Three runs of the plan are above 50,000 cells: ``bcache_data`` 53,212, ``gemm_merge_core``
+       52,289 and ``out_asm`` 51,072. The first two hold only FIFOs and RAM wrappers below their own
+       logic, and the two packers of the output assembler differ by parameter, so none has a block to
+       take out. Scaled from earlier runs they need about 16 GB in detailed routing, which the machine
+       has only when nothing else runs. The B cache and the metadata fetcher wait for the first two.
+   * - Units that cannot be laid out on this machine
+     - A child can be a block only when its instances share their parameters. The read engine keeps
+       its 20 read clients in its own run (about 456,000 cells), because they differ by ``Client``.
+       The accumulator keeps its four units (about 115,000 cells with its own logic), because they
+       differ by ``Unit``. The scaling stage keeps its four lane groups (over 190,000 cells), because
+       they differ by ``HasFp64``. The converter keeps its CSR side with its packers, which differ by
+       ``InBytes`` and ``Region`` (about 154,000 cells). The lane group of the vector unit (64,512
+       cells without its lanes) and each block unit (about 64,100 without its lanes and issue stage)
+       are above the limit in their own logic. Each needs an RTL change, such as the index as an
+       input port or a split of the parent, before it can be laid out here. The SpMV path and the
+       top's glue take these units as blocks and wait for them.
 
 Targets
 -------
@@ -171,18 +167,6 @@ Weaknesses
      - The two group buffers of the block array (2 x 16 x 1,033 bits) are flops outside a RAM
        wrapper, read by four 32-to-1 multiplexers. They pass synthesis as a packed array, not as an
        inferred memory.
-   * - Read engine port layout
-     - The first layout of ``irz_rd_engine_port`` at ``IrzTestCfg`` (16,466 cells after synthesis,
-       48 ``fakeregfile_32x46`` macros for the reorder data, 43% utilization) stopped in global
-       routing with congestion after 30 extra iterations (11,679 overflows over M2 to M7, 832 mm of
-       wire in a die of about 7,650 um2), in 1 h 38 min of global routing on 4 cores. Before that,
-       clock tree synthesis left one hold violation of -81.3 ps at ``r_valid_q``, whose inputs come
-       straight from the ports at the SDC's 20 ps minimum input delay while the flop's clock arrives
-       after the tree's insertion delay. The port delays now count from the clock arrival at a flop
-       of the piece (doc/flow.rst, Port delays), which removes that kind of violation. The second
-       attempt, at 25% with a macro halo of 4 um, finished global routing without overflow, but its
-       detailed routing was stopped by the kernel at 11.1 GB while two other layouts shared the
-       machine. It needs the machine nearly to itself and has not been run again.
    * - Column index context table
      - The last index per context of the metadata fetcher's column index stage (128 x 32 bits) is a
        flop array outside the RAM wrappers, read through a 128-to-1 multiplexer in the compare stage.

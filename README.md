@@ -177,39 +177,42 @@ The units above, with four SpMV units, four block units and the array level, sum
 SpMV units, the gather cache, the dispatch and irz_scale. Its own logic, two round-robin arbiters
 and the connections between them, has no run of its own.
 
-`make pnr` lays the units out at the reduced configuration `IrzTestCfg` from syn/config.mk and
-syn/constraint.sdc, with `Cfg` set by the flow's top-level parameter override, by submodule where a
-unit is still past 40,000 cells (69 pieces, listed in doc/flow.rst). syn/pnr_table.py reads each
-piece's reports:
+`make pnr` lays out the units at the layout configuration `IrzLayoutCfg` (`IrzTestCfg` with 8
+outstanding write bursts, 4 staging words per SpMV context and a lookahead of 8) from syn/config.mk
+and syn/constraint.sdc. A unit of up to about 40,000 cells is laid out whole. A larger unit is laid
+out around its largest children, which are laid out first and placed in the unit as macros from
+their abstracts, so that the unit's own logic is placed and routed with them. Smaller RAM sizes are
+not used, because a RAM of 4,096 bits or less becomes flops and the unit grows. The plan, with cells
+from synthesis at that configuration (doc/flow.rst, Layout):
 
-| piece | cells | area (um2) | setup WC / BC (ps) | hold WC / BC (ps) | unrouted nets | DRC | measured by |
-|---|---|---|---|---|---|---|---|
-| irz_bcache_tags (B cache directory) | 30,268 | 3,973.2 | +506.4 / +1,141.2 | +82.4 / +36.7 | 0 | 0 | `make pnr UNIT=bcache_tags` (2 h 12 min with 4 cores) |
-| irz_mac_int8 (INT8 lane) | 1,729 | 207.8 | +1,517.4 / +1,901.9 | +4.9 / +11.4 | 0 | 0 | `make pnr UNIT=mac_int8` (9 min with 2 cores) |
-| irz_fma_fp32 (FP32 lane) | 12,038 | 1,346.7 | +1,077.2 / +1,733.3 | +29.8 / +14.0 | 0 | 0 | `make pnr UNIT=fma_fp32` (61 min with 2 cores) |
-| irz_spmv_unit_idx_req (index requests of a SpMV unit) | 5,250 | 615.2 | +633.9 / +1,279.3 | +4.9 / +5.5 | 0 | 0 | `make pnr UNIT=spmv_unit_idx_req` (32 min with 2 cores) |
-| irz_bcache_fill (B cache fill stage) | 4,301 | 564.7 | +1,373.9 / +1,526.0 | +12.2 / +8.2 | 0 | 0 | `make pnr UNIT=bcache_fill` (31 min with 4 cores) |
-| irz_block_issue (operand issue of a block unit) | 5,739 | 809.3 | +912.6 / +1,496.2 | +34.0 / +26.5 | 0 | 0 | `make pnr UNIT=block_issue` (40 min with 4 cores) |
-| irz_spmv_scale (SpMV scaling stage), second attempt | 14,298 | 2,952.9 | +640.7 / +1,140.2 | +27.1 / +6.6 | 0 | 0 | `make pnr UNIT=spmv_scale` (111 min with 2 cores) |
-| irz_bcache_deliver (B cache delivery walk) | 20,962 | 3,023.4 | +1,012.4 / +1,361.7 | +6.1 / +8.8 | 0 | 0 | `make pnr UNIT=bcache_deliver` (87 min with 2 cores) |
-| irz_spmv_dispatch (row dispatch of the SpMV path) | 930 | 86.6 | +1,170.0 / +1,436.0 | +0.1 / +8.5 | 0 | 0 | `make pnr UNIT=spmv_dispatch` (5 min with 2 cores) |
-| irz_vec_fetch (read stream of the vector unit) | 1,268 | 160.4 | +1,472.0 / +1,882.0 | +12.0 / +16.6 | 0 | 0 | `make pnr UNIT=vec_fetch` (7 min with 2 cores) |
-| irz_convert_csr_req (index requests of the CSR converter) | 1,585 | 172.0 | +907.1 / +1,324.6 | +22.2 / +20.9 | 0 | 0 | `make pnr UNIT=convert_csr_req` (7 min with 2 cores) |
-| irz_convert_bcsr_rdch (read channel of the BCSR converter) | 1,594 | 185.1 | +1,226.6 / +1,470.3 | +20.9 / +18.7 | 0 | 0 | `make pnr UNIT=convert_bcsr_rdch` (20 min with 2 cores) |
-| irz_spmm_gather_issue (row issue of the SPMM gather) | 2,416 | 317.2 | +1,463.8 / +1,606.1 | +28.8 / +19.9 | 0 | 0 | `make pnr UNIT=spmm_gather_issue` (13 min with 2 cores) |
-| irz_cmd_queue (one command queue) | 3,028 | 340.7 | +927.2 / +1,340.2 | +23.8 / +20.7 | 0 | 0 | `make pnr UNIT=cmd_queue` (14 min with 2 cores) |
-| irz_cmd_apb (APB registers) | 4,062 | 434.8 | +1,406.5 / +1,563.8 | +17.5 / +16.9 | 0 | 0 | `make pnr UNIT=cmd_apb` (23 min with 2 cores) |
-| irz_spmm_gather_pack_emit (block packing of the SPMM gather) | 13,634 | 1,872.7 | +1,181.6 / +1,462.5 | +21.6 / +16.2 | 0 | 0 | `make pnr UNIT=spmm_gather_pack_emit` (82 min with 2 cores) |
-| irz_fma_fp64 (FP64 lane) | 36,882 | 4,475.8 | +596.5 / +1,471.3 | +23.2 / +19.4 | 0 | 0 | `make pnr UNIT=fma_fp64` (39 min with 3 cores) |
+| unit | cells | blocks (instances, cells each) | cells of its own run | route |
+|---|---|---|---|---|
+| `irz_spgemm_top`, own logic | 3,911 | every unit below and the block array | 3,911 | waits for every unit |
+| `irz_spmv_path`, own logic | 9,370 | `spmv_unit` (4), `spmv_gather`, `scale` | about 10,300 with the row dispatch | waits for the scaling stage |
+| `irz_spmm_src` | 29,038 | - | 29,038 | whole |
+| `irz_out_asm` | 51,072 | - | 51,072 | whole, above the limit |
+| `irz_wr_engine` | 60,737 | `wr_engine_port` (2, 20,516) | 19,705 | blocks |
+| `irz_spmv_unit` | 84,826 | `spmv_idx_buf` (21,439), `spmv_unit_issue` (27,714) | 35,673 | blocks |
+| `irz_cmd_proc` | 106,699 | `cmd_queue` (16, 2,664), `cmd_check` (40,287) | 23,739 | blocks |
+| `irz_spmm_gather` | 115,761 | `spmm_gather_pack_row` (4, 10,677), `spmm_gather_pack_emit` (12,402), `spmm_gather_addr` (22,205) | 38,428 | blocks |
+| `irz_gemm_feed` | 116,435 | `gemm_feed_job_queue` (4, 13,179), `gemm_feed_member` (27,709) | 36,010 | blocks |
+| `irz_bcache` | 135,375 | `bcache_tags` (25,860), `bcache_deliver` (20,571), `bcache_data` (53,212) | 35,732 | blocks, `bcache_data` above the limit |
+| `irz_spmv_gather` | 265,664 | `spmv_gather_bank` (16, `irz_ram_sp` of 16 x 128 bits in flops, 11,755), `spmv_gather_group` (2, 19,095) | 39,389 | blocks |
+| `irz_meta_fetch` | 337,032 | `gemm_scan_win` (5,385), `gemm_scan_req` (5,431), `gemm_scan_tag` (8,180), `gemm_scan_walk` (14,032), `gemm_scan_idx` (20,390), `gemm_scan_bfetch_rowptr` (26,574), `gemm_scan_bfetch_colidx` (22,807), `gemm_scan_bfetch_fill` (23,580), `gemm_merge_load` (5,210), `gemm_merge_out` (11,508), `gemm_merge_walk` (28,952), `gemm_merge_core` (52,289), `meta_rowptr` (2, 34,698), `meta_colidx` (21,548) | 21,843 | blocks, `gemm_merge_core` above the limit |
+| `irz_convert` | 425,867 | `convert_bcsr_lane` (4, 32,319), `convert_bcsr_rowptr` (37,581), `convert_bcsr_vpack` (58,478), `convert_bcsr_merge` (11,980), `meta_rowptr` (34,904) | about 154,000 | above the limit: the CSR side and its packers stay in the run |
+| `irz_rd_engine` | 521,779 | `rd_engine_port` (4, 16,466) | about 456,000 with the 20 read clients | above the limit: the clients differ by `Client` |
+| `irz_vec_unit` | 608,503 | `fma_fp32` (16, 10,096), `fma_fp64` (8, 34,889), `vec_dot` (10,777) | about 76,000 with the lane group | above the limit: the lane group's own logic is 64,512 cells |
+| `irz_accum` | 914,340 | `accum_ram` (32, `irz_ram_1r1w` of 8 x 512 bits in flops, 24,233), `accum_drain` (23,656) | about 115,000 with the four units | above the limit: the units differ by `Unit` |
+| `irz_scale` | 1,126,314 | `fma_fp32` (32), `fma_fp64` (8), `spmm_out_pack_row` (4, 29,097), `spmm_out_read_c_row` (4, 15,579), `spmv_ywrite` (32,101) | over 190,000 with the four lane groups | above the limit: the lane groups differ by `HasFp64` |
+| `irz_block_unit` (one of four) | about 1,351,345 | `fma_fp32` (64), `fma_fp64` (16), `mac_int8` (64, 1,205), `block_issue` (5,739) | about 64,100 | above the limit |
 
-The first four rows were laid out with the port delays counted from the ideal clock edge, which is
-stricter for hold at the ports, and the others with the delays counted from the clock arrival at a
-flop of the piece (doc/flow.rst). The first layout of the scaling stage missed hold at BC by 0.8 ps,
-and the second, with a hold margin of 5 ps in repair, meets every check. Pieces laid out on two
-cores shared the machine with two other layouts. Every piece but the FP64 lane was laid out before
-the reset stages and boundary registers were added to the units. The other 52 pieces of the plan
-have no figure: 45 have not been run, three are above the limit, and four runs were stopped in
-detailed routing, two by the kernel for memory and two to free the machine (doc/known_issues.rst).
+The units above the limit need more memory than the machine has, or an RTL change that gives their
+repeated children the same parameters (doc/known_issues.rst). syn/pnr_table.py reads the reports of
+each run:
+
+No run at this configuration has finished yet. Earlier layouts of 17 submodule pieces at `IrzTestCfg`, which
+do not lay out their parents' logic, are listed in doc/flow.rst.
+
 `make gate` synthesizes the top at `IrzTestCfg` in
 parts (5,127,559 cells), with the block array kept as RTL because its four block units map to about
 5.4 million cells, and runs two checks on the netlist with every standard cell replaced by its
