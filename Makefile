@@ -262,11 +262,13 @@ PNR_PARAMS_spmv_gather_group := GroupSets 4
 # a four-entry register array of 1,089 bits is over the flow's limit for inferred memories
 PNR_FLOW_out_asm := SYNTH_MEMORY_MAX_BITS=8192
 
-# a block laid out alone brings every bit of its ports out as a pin; these place their pins one
-# track apart instead of two, and the widest also get a larger die, which is kept as small as the
-# pins allow because detailed routing takes memory by die area
+# a run brings every bit of its ports out as a pin; these runs place their pins one track apart
+# instead of two, because the die edge at 40% cannot hold them otherwise
 PNR_PINS := PLACE_PINS_ARGS="-min_distance 1 -min_distance_in_tracks"
+# the 14 register file macros of the write port left 946 global routing overflows at 40% with
+# routing up to M5, so the port takes 30% and wider macro halos
 PNR_FLOW_wr_engine_port := $(PNR_PINS) CORE_UTILIZATION=30 MACRO_PLACE_HALO="4 4"
+PNR_FLOW_wr_engine := $(PNR_PINS)
 PNR_FLOW_cmd_queue := $(PNR_PINS)
 PNR_FLOW_spmv_unit_issue := $(PNR_PINS)
 PNR_FLOW_spmm_gather_pack_emit := $(PNR_PINS)
