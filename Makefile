@@ -211,7 +211,7 @@ endif
 # is named by its module without the irz_ prefix, PNR_TOP_<unit> names a module whose name differs,
 # and PNR_BLOCKS_<unit> lists the children that are laid out first and then placed in the unit as
 # macros, from the abstract (lef and liberty at WC and BC) that each block run writes at its end; a
-# block holds no blocks, because its grid stops at M5 and a parent's reaches its children on M6;
+# block holds no blocks, because a parent's grid reaches its children on M7 only;
 # slang takes the struct parameter Cfg from the top-level override, and a module without Cfg ignores it
 PNR_CFG ?= irz_pkg::IrzLayoutCfg
 PNR_CORES ?= 3
@@ -245,8 +245,8 @@ pnr_list = $(firstword $(wildcard rtl/*/$(call pnr_top,$(1)).f) \
 pnr_result = $(abspath $(BUILD)/pnr-$(1))/results/asap7/$(call pnr_top,$(1))/base
 pnr_block_files = $(foreach block,$(PNR_BLOCKS_$(1)),$(call pnr_result,$(block))/$(call pnr_top,$(block))$(2))
 
-# a block keeps its power grid and routing below M6, so that the M6 straps of its parent cross it
-pnr_block_args = $(if $(filter $(1),$(PNR_BLOCK_UNITS)),PDN_TCL=$(abspath syn/pdn_block.tcl) MAX_ROUTING_LAYER=M5) \
+# a block keeps the platform grid and routes up to M6, so that the M7 straps of its parent cross it
+pnr_block_args = $(if $(filter $(1),$(PNR_BLOCK_UNITS)),MAX_ROUTING_LAYER=M6) \
   $(if $(PNR_BLOCKS_$(1)),PDN_TCL=$(abspath syn/pdn_parent.tcl) \
     IRZ_BLOCK_LEFS="$(call pnr_block_files,$(1),.lef)" IRZ_BLOCK_WC_LIBS="$(call pnr_block_files,$(1),_WC.lib)" \
     IRZ_BLOCK_BC_LIBS="$(call pnr_block_files,$(1),_BC.lib)" IRZ_BLOCK_GDS="$(foreach block,$(PNR_BLOCKS_$(1)),$(call pnr_result,$(block))/6_final.gds)")
@@ -266,8 +266,9 @@ PNR_FLOW_out_asm := SYNTH_MEMORY_MAX_BITS=8192
 # instead of two, because the die edge at 40% cannot hold them otherwise
 PNR_PINS := PLACE_PINS_ARGS="-min_distance 1 -min_distance_in_tracks"
 # the 14 register file macros of the write port left 946 global routing overflows at 40% with
-# routing up to M5, so the port takes 30% and wider macro halos
-PNR_FLOW_wr_engine_port := $(PNR_PINS) CORE_UTILIZATION=30 MACRO_PLACE_HALO="4 4"
+# routing up to M5, so the port takes 30% and wider macro halos; hold repair keeps a margin, because
+# routing left -4.0 ps at BC on the write data of a register file, whose hold time is 50 ps
+PNR_FLOW_wr_engine_port := $(PNR_PINS) CORE_UTILIZATION=30 MACRO_PLACE_HALO="4 4" HOLD_SLACK_MARGIN=10
 PNR_FLOW_wr_engine := $(PNR_PINS)
 PNR_FLOW_cmd_queue := $(PNR_PINS)
 PNR_FLOW_spmv_unit_issue := $(PNR_PINS)

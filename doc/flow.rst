@@ -811,13 +811,15 @@ WC models to ``ADDITIONAL_LIBS`` and the BC models to ``BC_LIB_FILES``, and the 
 ``ADDITIONAL_GDS`` (``IRZ_BLOCK_*`` in ``syn/config.mk``). Synthesis reads the slow models with the
 other liberty files, and the slang frontend then keeps every instance of a module that is a liberty
 cell as a black box. A parent run fails at its start when a block's abstract is missing. A block
-holds no blocks of its own, because its parent's grid reaches it only on M6, so the metadata fetcher
+holds no blocks of its own, because its parent's grid reaches it only on M7, so the metadata fetcher
 takes the children of its row scan and k-merge as its blocks.
 
-The power grid of a block (``syn/pdn_block.tcl``) stops at M5, with its pins on M5, and the block is
-routed up to M5 (``MAX_ROUTING_LAYER``). The grid of a parent (``syn/pdn_parent.tcl``) adds M6 straps
-that cross every block and connect to its M5 pins, and ties the M4 pins of the RAM macros to M5, as
-the platform grid does.
+A block keeps the platform's power grid, whose straps and pins end on M6, and is routed up to M6
+(``MAX_ROUTING_LAYER``). The grid of a parent (``syn/pdn_parent.tcl``) is the platform's with M7
+straps added, which cross every block and connect to its M6 straps, and it ties the M4 pins of the RAM
+macros to M5, as the platform grid does. A grid for blocks that stopped at M5 was tried first, and
+the flow's power grid check found the cells in the last 2 um of every row of the write port without
+a path to VDD (Layout results, below).
 
 A block is chosen by module name, and one abstract serves every instance of that module in the
 parent. A child can therefore be a block only when all its instances in the parent have the same
@@ -1013,7 +1015,35 @@ Layout results
 at ``IrzLayoutCfg``. A block's macros count as one cell each in its parent's row. Every run used
 three cores (``PNR_CORES``).
 
-No run has finished yet.
+.. list-table::
+   :header-rows: 1
+
+   * - ``UNIT``
+     - Cells
+     - Area (um2)
+     - Setup WC, BC (ps)
+     - Hold WC, BC (ps)
+     - Unrouted nets
+     - DRC
+     - Run time
+   * - ``wr_engine_port``, second attempt
+     - 22,220
+     - 4,564.5
+     - +1,355.6, +1,578.6
+     - +18.8, -4.0
+     - 0
+     - 0
+     - 44 min
+
+The first attempt at the write port, at 40% with the grid and routing stopped at M5, ended in global
+routing with 946 overflows (537 on M4 and 290 on M2) around its 14 ``fakeregfile_32x46`` macros,
+with 24% of the routing resources used. The second, at 30% with a macro halo of 4 um, routed with no
+violation left after 26 minutes of detailed routing at a peak of 9.2 GB. Its final report then
+stopped at the flow's power grid check (``PSM-0069``), which found the cells in the last 2 um of every
+row unconnected to VDD under that grid, so the flow wrote no final layout and no abstract. The row
+above comes from its final database and extracted parasitics. It misses hold at BC by 4.0 ps on the
+write data of one register file macro, whose hold time is 50 ps. The third attempt keeps the platform
+grid, routes up to M6 and repairs hold with a margin of 10 ps (``HOLD_SLACK_MARGIN``).
 
 Earlier layouts of pieces
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -210,7 +210,15 @@ The units above the limit need more memory than the machine has, or an RTL chang
 repeated children the same parameters (doc/known_issues.rst). syn/pnr_table.py reads the reports of
 each run:
 
-No run at this configuration has finished yet. Earlier layouts of 17 submodule pieces at `IrzTestCfg`, which
+| run | cells | area (um2) | setup WC / BC (ps) | hold WC / BC (ps) | unrouted nets | DRC | measured by |
+|---|---|---|---|---|---|---|---|
+| irz_wr_engine_port (write port, block of the write engine), second attempt | 22,220 | 4,564.5 | +1,355.6 / +1,578.6 | +18.8 / -4.0 | 0 | 0 | `make pnr UNIT=wr_engine_port` (44 min with 3 cores) |
+
+The second attempt at the write port misses hold at BC by 4.0 ps at the write data of a register
+file macro, and its power grid, which stopped at M5, left the last 2 um of every row without a path
+to VDD, so the flow stopped before the final layout. The first attempt stopped in global routing with
+congestion. A third attempt, with the platform's grid and a hold margin, had not finished when this
+was written (doc/flow.rst, Layout results). Earlier layouts of 17 submodule pieces at `IrzTestCfg`, which
 do not lay out their parents' logic, are listed in doc/flow.rst.
 
 `make gate` synthesizes the top at `IrzTestCfg` in
