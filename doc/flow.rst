@@ -826,7 +826,9 @@ parent. A child can therefore be a block only when all its instances in the pare
 parameters. The read clients (``Client``), the accumulator units (``Unit``), the lane groups of the
 scaling stage (``HasFp64``), the write ingress stages (``Port``) and the packers of the output
 assembler and of the CSR converter (``EntryBytes``, ``InBytes``, ``Region``) differ by parameter, so
-they stay in their parent's run.
+they stay in their parent's run. The slang frontend also keeps no black box of a module with a type
+parameter, so the write port (``axi_req_t``, ``axi_rsp_t``) can be laid out as a block but its parent
+cannot take it until the port takes its types from the package.
 
 Plan
 ~~~~
@@ -875,7 +877,7 @@ those of its blocks, and include its flop FIFOs and RAM wrappers.
      - ``wr_engine``
      - ``wr_engine_port`` (2, 20,516)
      - 19,705
-     - blocks
+     - waits for an RTL change, because the port has type parameters
    * - ``irz_spmv_unit``
      - 84,826
      - ``spmv_unit``
@@ -955,16 +957,17 @@ those of its blocks, and include its flop FIFOs and RAM wrappers.
      - about 64,100
      - above the limit
 
-Within the limit, the plan holds 36 runs of 783,925 cells in all, about 26 hours one after another
-on three cores: the SPMM source whole, and the write engine, the SpMV unit, the command processor,
-the SPMM gather, the A feed, the B cache, the gather cache and the metadata fetcher with their
-blocks. Three runs are above the limit and need about 16 GB each in detailed routing: the output
+Within the limit, the plan holds 35 runs of 764,220 cells in all, about 25 hours one after another
+on three cores: the SPMM source whole, the write port as a block, and the SpMV unit, the command
+processor, the SPMM gather, the A feed, the B cache, the gather cache and the metadata fetcher with
+their blocks. Three runs are above the limit and need about 16 GB each in detailed routing: the output
 assembler, whose two packers differ by parameter, the data banks of the B cache (``bcache_data``)
 and the k-merge core (``gemm_merge_core``), whose only children are FIFOs and RAM wrappers. The B
 cache and the metadata fetcher wait for them.
 
 The other units keep more than the limit in their own run, because their repeated children differ by
-an index parameter (read engine, accumulator, scaling stage) or because the parent of a set of lanes
+an index parameter (read engine, accumulator, scaling stage) or a type parameter (write engine), or
+because the parent of a set of lanes
 holds much logic of its own (the lane group of the vector unit and each block unit). The converter's
 CSR side keeps its packers, which differ by parameter. These units need an RTL change before they can
 be laid out on this machine, and the SpMV path and the top's glue wait for them (doc/known_issues.rst).
