@@ -966,11 +966,11 @@ and the k-merge core (``gemm_merge_core``), whose only children are FIFOs and RA
 cache and the metadata fetcher wait for them.
 
 The other units keep more than the limit in their own run, because their repeated children differ by
-an index parameter (read engine, accumulator, scaling stage) or a type parameter (write engine), or
-because the parent of a set of lanes
-holds much logic of its own (the lane group of the vector unit and each block unit). The converter's
-CSR side keeps its packers, which differ by parameter. These units need an RTL change before they can
-be laid out on this machine, and the SpMV path and the top's glue wait for them (doc/known_issues.rst).
+an index parameter (read engine, accumulator, scaling stage) or have a type parameter (write engine),
+or because the parent of a set of lanes holds much logic of its own (the lane group of the vector
+unit and each block unit). The converter's CSR side keeps its packers, which differ by parameter.
+These units need an RTL change before they can be laid out on this machine, and the SpMV path and the
+top's glue wait for them (doc/known_issues.rst).
 
 Port delays
 ~~~~~~~~~~~
