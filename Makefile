@@ -215,7 +215,7 @@ endif
 # slang takes the struct parameter Cfg from the top-level override, and a module without Cfg ignores it
 PNR_CFG ?= irz_pkg::IrzLayoutCfg
 PNR_CORES ?= 3
-PNR_UNITS := spmm_src wr_engine_port \
+PNR_UNITS := spmm_src wr_engine_port wr_engine \
              spmv_idx_buf spmv_unit_issue spmv_unit \
              cmd_queue cmd_check cmd_proc \
              spmm_gather_pack_row spmm_gather_pack_emit spmm_gather_addr spmm_gather \
@@ -226,8 +226,6 @@ PNR_UNITS := spmm_src wr_engine_port \
              gemm_scan_bfetch_rowptr gemm_scan_bfetch_colidx gemm_scan_bfetch_fill \
              gemm_merge_load gemm_merge_out gemm_merge_walk gemm_merge_core meta_rowptr meta_colidx meta_fetch \
              out_asm
-# the slang frontend keeps no black box with a type parameter, so the write engine cannot take its
-# port (axi_req_t, axi_rsp_t) as a block and is not run until the port takes its types from the package
 PNR_BLOCKS_wr_engine := wr_engine_port
 PNR_BLOCKS_spmv_unit := spmv_idx_buf spmv_unit_issue
 PNR_BLOCKS_cmd_proc := cmd_queue cmd_check
@@ -270,6 +268,7 @@ PNR_PINS := PLACE_PINS_ARGS="-min_distance 1 -min_distance_in_tracks"
 # routing up to M5, so the port takes 30% and wider macro halos; hold repair keeps a margin, because
 # routing left -4.0 ps at BC on the write data of a register file, whose hold time is 50 ps
 PNR_FLOW_wr_engine_port := $(PNR_PINS) CORE_UTILIZATION=30 MACRO_PLACE_HALO="4 4" HOLD_SLACK_MARGIN=10
+PNR_FLOW_wr_engine := $(PNR_PINS)
 PNR_FLOW_cmd_queue := $(PNR_PINS)
 PNR_FLOW_spmv_unit_issue := $(PNR_PINS)
 PNR_FLOW_spmm_gather_pack_emit := $(PNR_PINS)

@@ -808,9 +808,16 @@ flow's ``do-generate_abstract`` step, which writes the block's abstract LEF and 
 model at each corner (``<module>.lef``, ``<module>_WC.lib``, ``<module>_BC.lib``) from the final
 database and its extracted parasitics. The parent run adds the abstracts to ``ADDITIONAL_LEFS``, the
 WC models to ``ADDITIONAL_LIBS`` and the BC models to ``BC_LIB_FILES``, and the final layouts to
-``ADDITIONAL_GDS`` (``IRZ_BLOCK_*`` in ``syn/config.mk``). Synthesis reads the slow models with the
-other liberty files, and the slang frontend then keeps every instance of a module that is a liberty
-cell as a black box. A parent run fails at its start when a block's abstract is missing. A block
+``ADDITIONAL_GDS`` (``IRZ_BLOCK_*`` in ``syn/config.mk``). Synthesis elaborates the blocks with the
+rest of the parent, and ``syn/block_cells.tcl`` then reads their slow models and retypes each
+instance of a block to the cell of its abstract, after the hierarchy check. The slang frontend's own
+black boxes are not used, because they carry every parameter and local parameter of the module onto
+the instance, which the hierarchy check rejects against a liberty cell, and because they refuse a
+module with a type parameter (the write port). A parent run fails at its start when a block's abstract
+is missing. The steps up to the power grid were checked on the command processor with 16 command
+queues as blocks (an abstract taken from a queue's floorplan), which synthesized to 63,920 cells with
+the 16 block cells, and synthesis alone on the write engine with its two ports, 19,885 cells. No
+parent has been laid out to the end. A block
 holds no blocks of its own, because its parent's grid reaches it only on M7, so the metadata fetcher
 takes the children of its row scan and k-merge as its blocks.
 
@@ -826,9 +833,7 @@ parent. A child can therefore be a block only when all its instances in the pare
 parameters. The read clients (``Client``), the accumulator units (``Unit``), the lane groups of the
 scaling stage (``HasFp64``), the write ingress stages (``Port``) and the packers of the output
 assembler and of the CSR converter (``EntryBytes``, ``InBytes``, ``Region``) differ by parameter, so
-they stay in their parent's run. The slang frontend also keeps no black box of a module with a type
-parameter, so the write port (``axi_req_t``, ``axi_rsp_t``) can be laid out as a block but its parent
-cannot take it until the port takes its types from the package.
+they stay in their parent's run.
 
 Plan
 ~~~~
@@ -877,7 +882,7 @@ those of its blocks, and include its flop FIFOs and RAM wrappers.
      - ``wr_engine``
      - ``wr_engine_port`` (2, 20,516)
      - 19,705
-     - waits for an RTL change, because the port has type parameters
+     - blocks
    * - ``irz_spmv_unit``
      - 84,826
      - ``spmv_unit``
@@ -957,18 +962,17 @@ those of its blocks, and include its flop FIFOs and RAM wrappers.
      - about 64,100
      - above the limit
 
-Within the limit, the plan holds 35 runs of 764,220 cells in all, about 25 hours one after another
-on three cores: the SPMM source whole, the write port as a block, and the SpMV unit, the command
-processor, the SPMM gather, the A feed, the B cache, the gather cache and the metadata fetcher with
-their blocks. Three runs are above the limit and need about 16 GB each in detailed routing: the output
+Within the limit, the plan holds 36 runs of 783,925 cells in all, about 26 hours one after another
+on three cores: the SPMM source whole, and the write engine, the SpMV unit, the command processor,
+the SPMM gather, the A feed, the B cache, the gather cache and the metadata fetcher with their
+blocks. Three runs are above the limit and need about 16 GB each in detailed routing: the output
 assembler, whose two packers differ by parameter, the data banks of the B cache (``bcache_data``)
 and the k-merge core (``gemm_merge_core``), whose only children are FIFOs and RAM wrappers. The B
 cache and the metadata fetcher wait for them.
 
 The other units keep more than the limit in their own run, because their repeated children differ by
-an index parameter (read engine, accumulator, scaling stage) or have a type parameter (write engine),
-or because the parent of a set of lanes holds much logic of its own (the lane group of the vector
-unit and each block unit). The converter's CSR side keeps its packers, which differ by parameter.
+an index parameter (read engine, accumulator, scaling stage) or because the parent of a set of lanes
+holds much logic of its own (the lane group of the vector unit and each block unit). The converter's CSR side keeps its packers, which differ by parameter.
 These units need an RTL change before they can be laid out on this machine, and the SpMV path and the
 top's glue wait for them (doc/known_issues.rst).
 

@@ -13,8 +13,8 @@ Features not in this build
    * - Item
      - Reason
    * - ``make pnr``, ``make gate``
-     - Not complete. The layout plan in doc/flow.rst holds 35 runs within the limit at
-       ``IrzLayoutCfg``, of which one, the write port, has run twice and missed (below), and three above it. The others, about 25 hours on three
+     - Not complete. The layout plan in doc/flow.rst holds 36 runs within the limit at
+       ``IrzLayoutCfg``, of which one, the write port, has run twice and missed (below), and three above it. The others, about 26 hours on three
        cores one after another, have not been run. The netlist of the top at ``IrzTestCfg`` (5,127,559
        cells without the block array, ``make gate``) passed the top-level test ``spmv_hand_fp32_4x4``
        in Verilator (``make gate-test``) and the reset check in Icarus (``make gate-reset``), before
@@ -40,9 +40,7 @@ Features not in this build
    * - Units that cannot be laid out on this machine
      - A child can be a block only when its instances share their parameters. The read engine keeps
        its 20 read clients in its own run (about 456,000 cells), because they differ by ``Client``.
-       The write engine cannot take its two ports as blocks, because the slang frontend keeps no
-       black box of a module with a type parameter (``axi_req_t``, ``axi_rsp_t``), and whole it has
-       60,737 cells. The accumulator keeps its four units (about 115,000 cells with its own logic), because they
+       The accumulator keeps its four units (about 115,000 cells with its own logic), because they
        differ by ``Unit``. The scaling stage keeps its four lane groups (over 190,000 cells), because
        they differ by ``HasFp64``. The converter keeps its CSR side with its packers, which differ by
        ``InBytes`` and ``Region`` (about 154,000 cells). The lane group of the vector unit (64,512

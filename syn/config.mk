@@ -24,16 +24,17 @@ IRZ_MACRO_NAMES = fakeram7_256x256 fakeram7_128x64 fakeram7_256x32 \
                   fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 IRZ_MACRO_LIBS = $(foreach m,$(IRZ_MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 
-# child units laid out before their parent (IRZ_BLOCK_* are set by make pnr); synthesis reads the
-# slow model of each, which also makes it a black box
+# child units laid out before their parent (IRZ_BLOCK_* are set by make pnr)
 export ADDITIONAL_LEFS = $(foreach m,$(IRZ_MACRO_NAMES),$(PLATFORM_DIR)/lef/$(m).lef) $(IRZ_BLOCK_LEFS)
-export ADDITIONAL_LIBS = $(IRZ_MACRO_LIBS) $(IRZ_BLOCK_WC_LIBS)
+export ADDITIONAL_LIBS = $(IRZ_MACRO_LIBS)
 export ADDITIONAL_GDS = $(IRZ_BLOCK_GDS)
+export IRZ_BLOCK_WC_LIBS
+export SYNTH_CANONICALIZE_TCL = $(if $(IRZ_BLOCK_WC_LIBS),$(IRZ_ROOT)/syn/block_cells.tcl)
 
 # timing at the slow corner, hold also checked at the fast one
 export CORNER = WC
 export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(IRZ_BLOCK_WC_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(IRZ_MACRO_LIBS) $(IRZ_BLOCK_BC_LIBS)
 
 export CORE_UTILIZATION = 40

@@ -191,7 +191,7 @@ from synthesis at that configuration (doc/flow.rst, Layout):
 | `irz_spmv_path`, own logic | 9,370 | `spmv_unit` (4), `spmv_gather`, `scale` | about 10,300 with the row dispatch | waits for the scaling stage |
 | `irz_spmm_src` | 29,038 | - | 29,038 | whole |
 | `irz_out_asm` | 51,072 | - | 51,072 | whole, above the limit |
-| `irz_wr_engine` | 60,737 | `wr_engine_port` (2, 20,516) | 19,705 | waits for an RTL change, because the port has type parameters |
+| `irz_wr_engine` | 60,737 | `wr_engine_port` (2, 20,516) | 19,705 | blocks |
 | `irz_spmv_unit` | 84,826 | `spmv_idx_buf` (21,439), `spmv_unit_issue` (27,714) | 35,673 | blocks |
 | `irz_cmd_proc` | 106,699 | `cmd_queue` (16, 2,664), `cmd_check` (40,287) | 23,739 | blocks |
 | `irz_spmm_gather` | 115,761 | `spmm_gather_pack_row` (4, 10,677), `spmm_gather_pack_emit` (12,402), `spmm_gather_addr` (22,205) | 38,428 | blocks |
@@ -207,9 +207,8 @@ from synthesis at that configuration (doc/flow.rst, Layout):
 | `irz_block_unit` (one of four) | about 1,351,345 | `fma_fp32` (64), `fma_fp64` (16), `mac_int8` (64, 1,205), `block_issue` (5,739) | about 64,100 | above the limit |
 
 The units above the limit need more memory than the machine has, or an RTL change that gives their
-repeated children the same parameters. The slang frontend keeps no black box of a module with a type
-parameter, which holds back the write engine (doc/known_issues.rst). syn/pnr_table.py reads the
-reports of each run:
+repeated children the same parameters (doc/known_issues.rst). syn/pnr_table.py reads the reports of
+each run:
 
 | run | cells | area (um2) | setup WC / BC (ps) | hold WC / BC (ps) | unrouted nets | DRC | measured by |
 |---|---|---|---|---|---|---|---|
