@@ -807,19 +807,20 @@ Blocks
 flow's ``do-generate_abstract`` step, which writes the block's abstract LEF and a liberty timing
 model at each corner (``<module>.lef``, ``<module>_WC.lib``, ``<module>_BC.lib``) from the final
 database and its extracted parasitics. The parent run adds the abstracts to ``ADDITIONAL_LEFS``, the
-WC models to ``ADDITIONAL_LIBS`` and the BC models to ``BC_LIB_FILES``, and the final layouts to
-``ADDITIONAL_GDS`` (``IRZ_BLOCK_*`` in ``syn/config.mk``). Synthesis elaborates the blocks with the
-rest of the parent, and ``syn/block_cells.tcl`` then reads their slow models and retypes each
-instance of a block to the cell of its abstract, after the hierarchy check. The slang frontend's own
-black boxes are not used, because they carry every parameter and local parameter of the module onto
-the instance, which the hierarchy check rejects against a liberty cell, and because they refuse a
-module with a type parameter (the write port). A parent run fails at its start when a block's abstract
-is missing. The steps up to the power grid were checked on the command processor with 16 command
-queues as blocks (an abstract taken from a queue's floorplan), which synthesized to 63,920 cells with
-the 16 block cells, and synthesis alone on the write engine with its two ports, 19,885 cells. No
-parent has been laid out to the end. A block
-holds no blocks of its own, because its parent's grid reaches it only on M7, so the metadata fetcher
-takes the children of its row scan and k-merge as its blocks.
+models to ``WC_LIB_FILES`` and ``BC_LIB_FILES``, and the final layouts to ``ADDITIONAL_GDS``
+(``IRZ_BLOCK_*`` in ``syn/config.mk``). A parent run fails at its start when a block's abstract is
+missing. A block holds no blocks of its own, because its parent's grid reaches it only on M7, so the
+metadata fetcher takes the children of its row scan and k-merge as its blocks.
+
+Synthesis elaborates the blocks with the rest of the parent, and ``syn/block_cells.tcl`` then reads
+their slow models and retypes each instance of a block to the cell of its abstract, after the
+hierarchy check. The slang frontend's own black boxes are not used, because they carry every
+parameter and local parameter of the module onto the instance, which the hierarchy check rejects
+against a liberty cell, and because they refuse a module with a type parameter (the write port). The
+steps up to the power grid were checked on the command processor with its 16 command queues as
+blocks, from an abstract taken from a queue's floorplan (63,920 cells after synthesis, the 16 block
+cells included), and synthesis alone on the write engine with its two ports (19,885 cells). No parent
+has been laid out to the end.
 
 A block keeps the platform's power grid, whose straps and pins end on M6, and is routed up to M6
 (``MAX_ROUTING_LAYER``). The grid of a parent (``syn/pdn_parent.tcl``) is the platform's with M7
