@@ -1034,24 +1034,26 @@ three cores (``PNR_CORES``).
      - Unrouted nets
      - DRC
      - Run time
-   * - ``wr_engine_port``, second attempt
-     - 22,220
-     - 4,564.5
-     - +1,355.6, +1,578.6
-     - +18.8, -4.0
+   * - ``wr_engine_port``
+     - 22,516
+     - 4,580.8
+     - +1,399.8, +1,581.7
+     - +31.9, +6.9
      - 0
      - 0
-     - 44 min
+     - 42 min
 
 The first attempt at the write port, at 40% with the grid and routing stopped at M5, ended in global
 routing with 946 overflows (537 on M4 and 290 on M2) around its 14 ``fakeregfile_32x46`` macros,
 with 24% of the routing resources used. The second, at 30% with a macro halo of 4 um, routed with no
 violation left after 26 minutes of detailed routing at a peak of 9.2 GB. Its final report then
 stopped at the flow's power grid check (``PSM-0069``), which found the cells in the last 2 um of every
-row unconnected to VDD under that grid, so the flow wrote no final layout and no abstract. The row
-above comes from its final database and extracted parasitics. It misses hold at BC by 4.0 ps on the
-write data of one register file macro, whose hold time is 50 ps. The third attempt keeps the platform
-grid, routes up to M6 and repairs hold with a margin of 10 ps (``HOLD_SLACK_MARGIN``).
+row unconnected to VDD under that grid, so the flow wrote no final layout and no abstract. Its final
+database (22,220 cells, 4,564.5 um2, no unrouted net and no DRC violation) missed hold at BC by
+4.0 ps on the write data of one register file macro, whose hold time is 50 ps. The third attempt, in
+the row above, keeps the platform grid, routes up to M6 and repairs hold with a margin of 10 ps
+(``HOLD_SLACK_MARGIN``). It meets every check, with a peak of 9.3 GB in detailed routing, which took
+28 of its 42 minutes.
 
 Earlier layouts of pieces
 ~~~~~~~~~~~~~~~~~~~~~~~~~

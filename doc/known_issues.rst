@@ -14,8 +14,9 @@ Features not in this build
      - Reason
    * - ``make pnr``, ``make gate``
      - Not complete. The layout plan in doc/flow.rst holds 36 runs within the limit at
-       ``IrzLayoutCfg``, of which one, the write port, has run twice and missed (below), and three above it. The others, about 26 hours on three
-       cores one after another, have not been run. The netlist of the top at ``IrzTestCfg`` (5,127,559
+       ``IrzLayoutCfg`` and three above it. One, the write port, has been laid out and meets every
+       check (at its third attempt). The others, about 26 hours on three cores one after another,
+       have not been run to the end. The netlist of the top at ``IrzTestCfg`` (5,127,559
        cells without the block array, ``make gate``) passed the top-level test ``spmv_hand_fp32_4x4``
        in Verilator (``make gate-test``) and the reset check in Icarus (``make gate-reset``), before
        the RTL split of five layout pieces and before the reset stages and boundary registers. Neither
@@ -29,14 +30,6 @@ Features not in this build
        logic, and the two packers of the output assembler differ by parameter, so none has a block to
        take out. Scaled from earlier runs they need about 16 GB in detailed routing, which the machine
        has only when nothing else runs. The B cache and the metadata fetcher wait for the first two.
-   * - Write port layout
-     - Two attempts at ``wr_engine_port``, the block of the write engine, missed. The first stopped in
-       global routing with 946 overflows at 40% utilization and routing up to M5. The best, the
-       second at 30%, routed every net with no DRC violation and +1,355.6 ps of setup slack at WC, but
-       missed hold at BC by 4.0 ps at the write data of a ``fakeregfile_32x46`` macro, and the flow's
-       power grid check found the last 2 um of every row unconnected under the block grid that
-       stopped at M5, so no abstract was written. A third attempt keeps the platform grid with
-       routing up to M6 and a hold repair margin of 10 ps.
    * - Units that cannot be laid out on this machine
      - A child can be a block only when its instances share their parameters. The read engine keeps
        its 20 read clients in its own run (about 456,000 cells), because they differ by ``Client``.

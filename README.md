@@ -212,13 +212,12 @@ each run:
 
 | run | cells | area (um2) | setup WC / BC (ps) | hold WC / BC (ps) | unrouted nets | DRC | measured by |
 |---|---|---|---|---|---|---|---|
-| irz_wr_engine_port (write port, block of the write engine), second attempt | 22,220 | 4,564.5 | +1,355.6 / +1,578.6 | +18.8 / -4.0 | 0 | 0 | `make pnr UNIT=wr_engine_port` (44 min with 3 cores) |
+| irz_wr_engine_port (write port, block of the write engine) | 22,516 | 4,580.8 | +1,399.8 / +1,581.7 | +31.9 / +6.9 | 0 | 0 | `make pnr UNIT=wr_engine_port` (42 min with 3 cores) |
 
-The second attempt at the write port misses hold at BC by 4.0 ps at the write data of a register
-file macro, and its power grid, which stopped at M5, left the last 2 um of every row without a path
-to VDD, so the flow stopped before the final layout. The first attempt stopped in global routing with
-congestion. A third attempt, with the platform's grid and a hold margin, had not finished when this
-was written (doc/flow.rst, Layout results). Earlier layouts of 17 submodule pieces at `IrzTestCfg`, which
+The write port met every check at its third attempt. The first stopped in global routing with
+congestion, and the second, with a power grid that stopped at M5, missed hold at BC by 4.0 ps and
+failed the flow's power grid check (doc/flow.rst, Layout results). The write engine around its two
+ports had not finished when this was written, and no other unit has run. Earlier layouts of 17 submodule pieces at `IrzTestCfg`, which
 do not lay out their parents' logic, are listed in doc/flow.rst.
 
 `make gate` synthesizes the top at `IrzTestCfg` in
