@@ -133,6 +133,11 @@ Weaknesses
        that drives its input (a ready that depends on the valid or data of a link from that unit). That query is not a make
        target. ``make sta-top`` times such paths through the combinational arcs of the models but
        does not name them as crossings, so a later change could add one unseen.
+   * - Kill to valid inside the SpMV path
+     - ``make sta-top`` found a combinational path from the SpMV path's registered kill through a
+       SpMV unit (``kill_i`` to ``xrd_valid_o``) into the gather cache, at +571.0 ps before
+       placement. It stays inside the SpMV path, so it does not cross a unit of the top, but the
+       valid of that link depends on the kill of the same cycle.
    * - CI run time
      - ``.ci/run`` in a fresh clone on two cores (``taskset -c 0,1``, ``TEST_JOBS=2``) took 55
        minutes, within the limit of 100: lint 2, test 40, coverage 0, mutants 11 and formal 2, with
@@ -237,14 +242,14 @@ Weaknesses
      - DOT of 2^20 + 3 elements runs about 3.1 million cycles (24 minutes of simulation), so it and
        the FP64, FP32 and BF16 AXPY cases of that length run in ``make perf``, outside CI. CI runs the
        INT8 AXPY of that length and the 2^31 lengths only up to an abort.
-   * - Read errors in the command streams
+   * - Read errors and aborts in the command streams
      - The streams of ``dv/model/gen_stream.py`` place SLVERR and DECERR only on beats that every run
-       of the command must read. An error on a beat that a command may read but need not, where
-       either outcome is permitted, is covered only by the directed SPGEMM cases.
-   * - Aborts in the command streams
-     - The streams abort only queues whose descriptors are all pending (disabled or halted), because
-       the outcome of an abort that meets a running command depends on timing. Aborts of a running
-       command are covered by the directed abort cases only.
+       of the command must read, and abort only queues whose descriptors are all pending. The stress
+       streams of ``dv/model/gen_stress.py`` (16 cases in ``make regress``) add errors on may-read
+       beats and aborts of running commands, but their seeds are chosen so that an abort never races
+       a command that ends in OVERFLOW or an error, and their resets cut off only commands posted
+       after every queue has drained. Resets with commands running are covered by the directed
+       ``reset_mid_*`` cases.
    * - Command processor proof scope
      - ``cmd_queue`` proves queues 0 and 1 with completion rings of at most 4 slots and leaves out the
        APB block, the descriptor RAM and the descriptor check. The weighted round robin order, halt
