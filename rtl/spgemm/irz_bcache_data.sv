@@ -21,8 +21,9 @@ module irz_bcache_data #(
 
   localparam int unsigned NumBanks = 8;
   localparam int unsigned BankSelW = 3;
-  localparam int unsigned BankDepth = Cfg.BcacheLines / 2;
   localparam int unsigned RowW = SlotW - 1;
+  localparam int unsigned NumSlices = 4;
+  localparam int unsigned SliceW = AxiDataW / NumSlices;
 
   if (SlotW < 3) begin : gen_size_check
     $error("irz_bcache_data: BcacheLines must be at least 8");
@@ -39,9 +40,8 @@ module irz_bcache_data #(
   logic [         1:0] prio_q;
   logic [NumBanks-1:0] bank_req;
   logic [NumBanks-1:0] bank_we;
-  logic [    RowW-1:0] bank_row  [NumBanks];
-  logic [AxiDataW-1:0] bank_wdata[NumBanks];
-  logic [AxiDataW-1:0] bank_rdata[NumBanks];
+  logic [    RowW-1:0] bank_row   [NumBanks];
+  logic [         1:0] bank_source[NumBanks];
 
   assign rd_bank = bank_of(rd_slot_i[2:0], rd_beat_i);
 
@@ -52,8 +52,8 @@ module irz_bcache_data #(
     bank_we = '0;
     wr_grant_o = '0;
     for (int b = 0; b < NumBanks; b++) begin
-      bank_row[b]   = '0;
-      bank_wdata[b] = '0;
+      bank_row[b]    = '0;
+      bank_source[b] = '0;
     end
     taken = '0;
     if (rd_valid_i) begin
@@ -72,7 +72,7 @@ module irz_bcache_data #(
         bank_req[b] = 1'b1;
         bank_we[b] = 1'b1;
         bank_row[b] = wr_slot_i[c][SlotW-1:1];
-        bank_wdata[b] = wr_data_i[c];
+        bank_source[b] = c;
       end
     end
   end
@@ -91,21 +91,29 @@ module irz_bcache_data #(
     end
   end
 
-  for (genvar b = 0; b < NumBanks; b++) begin : gen_bank
-    irz_ram_sp #(
-        .Width(AxiDataW),
-        .Depth(BankDepth)
-    ) u_ram (
-        .clk_i  (clk_i),
-        .req_i  (bank_req[b]),
-        .we_i   (bank_we[b]),
-        .addr_i (bank_row[b]),
-        .wdata_i(bank_wdata[b]),
-        .rdata_o(bank_rdata[b])
+  // bit slices of every bank, laid out as one block each
+  for (genvar s = 0; s < NumSlices; s++) begin : gen_slice
+    logic [SliceW-1:0] slice_wdata[4];
+
+    for (genvar c = 0; c < 4; c++) begin : gen_channel
+      assign slice_wdata[c] = wr_data_i[c][s*SliceW+:SliceW];
+    end
+
+    irz_bcache_data_slice #(
+        .Cfg  (Cfg),
+        .Width(SliceW)
+    ) u_slice (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .bank_req_i   (bank_req),
+        .bank_we_i    (bank_we),
+        .bank_row_i   (bank_row),
+        .bank_source_i(bank_source),
+        .wr_data_i    (slice_wdata),
+        .rd_bank_i    (rd_bank_q),
+        .rd_data_o    (rd_data_o[s*SliceW+:SliceW])
     );
   end
-
-  assign rd_data_o = bank_rdata[rd_bank_q];
 
 `ifndef SYNTHESIS
   logic bank_conflict;

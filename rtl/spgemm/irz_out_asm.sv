@@ -25,12 +25,6 @@ module irz_out_asm #(
   localparam int unsigned ValueDepth = 4;
   localparam int unsigned RowCountW = BlkDimW + 1;
 
-  typedef struct packed {
-    axi_addr_t            addr;
-    logic                 wide;
-    logic [AccBlockW-1:0] sum;
-  } value_t;
-
   typedef enum logic [1:0] {
     SrcRowptr = 2'd0,
     SrcColidx = 2'd1,
@@ -97,8 +91,8 @@ module irz_out_asm #(
   logic                                    value_push_ready;
   logic                                    value_valid;
   logic                                    value_pop;
-  value_t                                  value_push;
-  value_t                                  value_head;
+  axi_addr_t                               value_head_addr;
+  logic                                    value_head_wide;
   logic         [$clog2(ValueDepth+1)-1:0] value_count;
   logic                                    rowptr_drained;
   logic                                    colidx_drained;
@@ -251,12 +245,7 @@ module irz_out_asm #(
   );
 
   // values, one or two beats per block
-  assign value_push.addr = value_addr_q;
-  assign value_push.wide = wide_q;
-  assign value_push.sum  = cblk_i.sum;
-
-  irz_fifo #(
-      .T    (value_t),
+  irz_out_value_queue #(
       .Depth(ValueDepth)
   ) u_values (
       .clk_i      (clk_i),
@@ -264,18 +253,20 @@ module irz_out_asm #(
       .flush_i    (kill || cmd_start),
       .in_valid_i (cblk_valid_i && need_value && can_take),
       .in_ready_o (value_push_ready),
-      .in_data_i  (value_push),
+      .in_addr_i  (value_addr_q),
+      .in_wide_i  (wide_q),
+      .in_sum_i   (cblk_i.sum),
       .out_valid_o(value_valid),
       .out_ready_i(value_pop),
-      .out_data_o (value_head),
+      .out_addr_o (value_head_addr),
+      .out_wide_o (value_head_wide),
+      .out_sum_o  (value_sum),
       .count_o    (value_count)
   );
 
-  assign value_sum = value_head.sum;
-
   always_comb begin
     value_beat = '0;
-    value_beat.addr = value_head.addr + (value_half_q ? 64'd64 : 64'd0);
+    value_beat.addr = value_head_addr + (value_half_q ? 64'd64 : 64'd0);
     value_beat.len = '0;
     value_beat.region = RegionOut2;
     value_beat.data = value_half_q ? value_sum[AccBlockW-1:AxiDataW] : value_sum[AxiDataW-1:0];
@@ -298,7 +289,7 @@ module irz_out_asm #(
   assign out_load = out_free && !kill && (rowptr_beat_valid || colidx_beat_valid || value_valid);
   assign rowptr_beat_ready = out_load && (source == SrcRowptr);
   assign colidx_beat_ready = out_load && (source == SrcColidx);
-  assign value_pop = out_load && (source == SrcValue) && (!value_head.wide || value_half_q);
+  assign value_pop = out_load && (source == SrcValue) && (!value_head_wide || value_half_q);
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
@@ -313,7 +304,7 @@ module irz_out_asm #(
       end else if (wr_ready_i) begin
         out_valid_q <= 1'b0;
       end
-      if (out_load && (source == SrcValue) && value_head.wide) begin
+      if (out_load && (source == SrcValue) && value_head_wide) begin
         value_half_q <= !value_half_q;
       end
     end

@@ -14,7 +14,7 @@ bind irz_out_asm irz_out_asm_sva u_entry_sva (
     .colidx_addr_i(u_colidx.entry_addr_i),
     .colidx_data_i(u_colidx.entry_data_i),
     .value_push_i (u_values.in_valid_i && u_values.in_ready_o),
-    .value_addr_i (u_values.in_data_i.addr),
+    .value_addr_i (u_values.in_addr_i),
     .count_i      (count_q),
     .room_i       (room_q),
     .init_i       (init_q),
