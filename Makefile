@@ -215,7 +215,7 @@ endif
 # slang takes the struct parameter Cfg from the top-level override, and a module without Cfg ignores it
 PNR_CFG ?= irz_pkg::IrzLayoutCfg
 PNR_CORES ?= 3
-PNR_UNITS := spmm_src wr_engine_port wr_engine \
+PNR_UNITS := spmm_src out_value_queue out_asm wr_engine_port wr_engine \
              spmv_idx_buf spmv_unit_issue spmv_unit \
              cmd_queue cmd_check cmd_proc \
              spmm_gather_pack_row spmm_gather_pack_emit spmm_gather_addr spmm_gather \
@@ -224,8 +224,9 @@ PNR_UNITS := spmm_src wr_engine_port wr_engine \
              spmv_gather_bank spmv_gather_group spmv_gather \
              gemm_scan_win gemm_scan_req gemm_scan_tag gemm_scan_walk gemm_scan_idx \
              gemm_scan_bfetch_rowptr gemm_scan_bfetch_colidx gemm_scan_bfetch_fill \
-             gemm_merge_load gemm_merge_out gemm_merge_walk gemm_merge_core meta_rowptr meta_colidx meta_fetch \
-             out_asm
+             gemm_merge_load gemm_merge_out gemm_merge_walk gemm_merge_emit gemm_merge_rows \
+             meta_rowptr meta_colidx meta_fetch
+PNR_BLOCKS_out_asm := out_value_queue
 PNR_BLOCKS_wr_engine := wr_engine_port
 PNR_BLOCKS_spmv_unit := spmv_idx_buf spmv_unit_issue
 PNR_BLOCKS_cmd_proc := cmd_queue cmd_check
@@ -235,7 +236,8 @@ PNR_BLOCKS_bcache := bcache_tags bcache_deliver bcache_data
 PNR_BLOCKS_spmv_gather := spmv_gather_bank spmv_gather_group
 PNR_BLOCKS_meta_fetch := gemm_scan_win gemm_scan_req gemm_scan_tag gemm_scan_walk gemm_scan_idx \
                          gemm_scan_bfetch_rowptr gemm_scan_bfetch_colidx gemm_scan_bfetch_fill \
-                         gemm_merge_load gemm_merge_out gemm_merge_walk gemm_merge_core meta_rowptr meta_colidx
+                         gemm_merge_load gemm_merge_out gemm_merge_walk gemm_merge_emit gemm_merge_rows \
+                         meta_rowptr meta_colidx
 PNR_BLOCK_UNITS := $(sort $(foreach blocks,$(filter PNR_BLOCKS_%,$(.VARIABLES)),$($(blocks))))
 
 pnr_top = $(or $(PNR_TOP_$(1)),irz_$(1))
@@ -259,7 +261,7 @@ PNR_PARAMS_spmv_gather_bank := Width 128 Depth 16
 PNR_PARAMS_spmv_gather_group := GroupSets 4
 
 # a four-entry register array of 1,089 bits is over the flow's limit for inferred memories
-PNR_FLOW_out_asm := SYNTH_MEMORY_MAX_BITS=8192
+PNR_FLOW_out_value_queue := SYNTH_MEMORY_MAX_BITS=8192
 
 # a run brings every bit of its ports out as a pin; these runs place their pins one track apart
 # instead of two, because the die edge at 40% cannot hold them otherwise

@@ -22,7 +22,7 @@ module irz_bcache_data #(
   localparam int unsigned NumBanks = 8;
   localparam int unsigned BankSelW = 3;
   localparam int unsigned RowW = SlotW - 1;
-  localparam int unsigned NumSlices = 4;
+  localparam int unsigned NumSlices = 2;
   localparam int unsigned SliceW = AxiDataW / NumSlices;
 
   if (SlotW < 3) begin : gen_size_check
@@ -91,7 +91,9 @@ module irz_bcache_data #(
     end
   end
 
-  // bit slices of every bank, laid out as one block each
+  // two bit slices of every bank, because the data multiplexers map to about 9,000 more cells
+  // unsliced. A narrower slice would leave the banks of the layout configuration at 4,096 bits,
+  // which the RAM wrapper builds from flops.
   for (genvar s = 0; s < NumSlices; s++) begin : gen_slice
     logic [SliceW-1:0] slice_wdata[4];
 

@@ -1,6 +1,6 @@
 module irz_bcache_data_slice #(
     parameter  irz_pkg::irz_cfg_t Cfg      = irz_pkg::IrzDefaultCfg,
-    parameter  int unsigned       Width    = 128,
+    parameter  int unsigned       Width    = 256,
     localparam int unsigned       NumBanks = 8,
     localparam int unsigned       BankSelW = $clog2(NumBanks),
     localparam int unsigned       RowW     = $clog2(Cfg.BcacheLines) - 1
