@@ -22,7 +22,9 @@ burst of up to 4 beats. A line can hold blocks of several B rows, and a long B r
    * - ``irz_bcache_fill``
      - per channel a request queue, an order queue of outstanding fills and the beat counter
    * - ``irz_bcache_data``
-     - eight single-port data banks (``irz_ram_sp``) and their read and write arbitration
+     - read and write arbitration of the eight single-port data banks
+   * - ``irz_bcache_data_slice``
+     - one 256-bit slice of every bank (``irz_ram_sp``) with its write and read multiplexers
    * - ``irz_bcache_deliver``
      - unit walk over the pinned lines, bank read, block extraction and the output queue
    * - ``irz_bcache_pkg``

@@ -1068,11 +1068,11 @@ those of its blocks, and include its flop FIFOs and RAM wrappers.
      - 29,038
      - whole
    * - ``irz_out_asm``
-     - 51,072
+     - 51,538
      - ``out_asm``
-     - none, its two packers differ by parameter
-     - 51,072
-     - whole, above the limit
+     - ``out_value_queue`` (20,143)
+     - 30,914
+     - blocks
    * - ``irz_wr_engine``
      - 60,737
      - ``wr_engine``
@@ -1097,18 +1097,18 @@ those of its blocks, and include its flop FIFOs and RAM wrappers.
      - ``spmm_gather_pack_row`` (4, 10,677), ``spmm_gather_pack_emit`` (12,402), ``spmm_gather_addr`` (22,205)
      - 38,428
      - blocks
+   * - ``irz_bcache``
+     - 116,307
+     - ``bcache``
+     - ``bcache_tags`` (25,860), ``bcache_deliver`` (20,571), ``bcache_data`` (34,639)
+     - 35,913
+     - blocks
    * - ``irz_gemm_feed``
      - 116,435
      - ``gemm_feed``
      - ``gemm_feed_job_queue`` (4, 13,179), ``gemm_feed_member`` (27,709)
      - 36,010
      - blocks
-   * - ``irz_bcache``
-     - 135,375
-     - ``bcache``
-     - ``bcache_tags`` (25,860), ``bcache_deliver`` (20,571), ``bcache_data`` (53,212)
-     - 35,732
-     - blocks, ``bcache_data`` above the limit
    * - ``irz_spmv_gather``
      - 265,664
      - ``spmv_gather``
@@ -1116,11 +1116,11 @@ those of its blocks, and include its flop FIFOs and RAM wrappers.
      - 39,389
      - blocks
    * - ``irz_meta_fetch``
-     - 337,032
+     - 337,200
      - ``meta_fetch``
-     - ``gemm_scan_win`` (5,385), ``gemm_scan_req`` (5,431), ``gemm_scan_tag`` (8,180), ``gemm_scan_walk`` (14,032), ``gemm_scan_idx`` (20,390), ``gemm_scan_bfetch_rowptr`` (26,574), ``gemm_scan_bfetch_colidx`` (22,807), ``gemm_scan_bfetch_fill`` (23,580), ``gemm_merge_load`` (5,210), ``gemm_merge_out`` (11,508), ``gemm_merge_walk`` (28,952), ``gemm_merge_core`` (52,289), ``meta_rowptr`` (2, 34,698), ``meta_colidx`` (21,548)
-     - 21,843
-     - blocks, ``gemm_merge_core`` above the limit
+     - ``gemm_scan_win`` (5,385), ``gemm_scan_req`` (5,431), ``gemm_scan_tag`` (8,180), ``gemm_scan_walk`` (14,032), ``gemm_scan_idx`` (20,390), ``gemm_scan_bfetch_rowptr`` (26,574), ``gemm_scan_bfetch_colidx`` (22,807), ``gemm_scan_bfetch_fill`` (23,580), ``gemm_merge_load`` (5,210), ``gemm_merge_out`` (11,508), ``gemm_merge_walk`` (28,952), ``gemm_merge_rows`` (33,088), ``gemm_merge_emit`` (18,854), ``meta_rowptr`` (2, 34,698), ``meta_colidx`` (21,548)
+     - 21,878
+     - blocks
    * - ``irz_convert``
      - 425,867
      - ``convert``
@@ -1158,13 +1158,22 @@ those of its blocks, and include its flop FIFOs and RAM wrappers.
      - about 64,100
      - above the limit
 
-Within the limit, the plan holds 36 runs of 783,925 cells in all, about 26 hours one after another
-on three cores: the SPMM source whole, and the write engine, the SpMV unit, the command processor,
-the SPMM gather, the A feed, the B cache, the gather cache and the metadata fetcher with their
-blocks. Three runs are above the limit and need about 16 GB each in detailed routing: the output
-assembler, whose two packers differ by parameter, the data banks of the B cache (``bcache_data``)
-and the k-merge core (``gemm_merge_core``), whose only children are FIFOs and RAM wrappers. The B
-cache and the metadata fetcher wait for them.
+Within the limit, the plan holds 41 runs of 921,779 cells in all, about 31 hours one after another
+on three cores: the SPMM source whole, and the output assembler, the write engine, the SpMV unit,
+the command processor, the SPMM gather, the A feed, the B cache, the gather cache and the metadata
+fetcher with their blocks.
+
+The output assembler, the data store of the B cache and the k-merge core were above the limit until
+their RTL was changed as follows. The output assembler places its value queue
+(``irz_out_value_queue``, four entries of 1,089 bits) as a block and keeps its two packers, which
+differ by parameter, in its own run. The value queue brings out 2,188 pins, and a trial of its run
+up to pin placement placed them in 3,660 slots two tracks apart on its 89 um die, so it keeps the
+default pin spacing. The data store of the B cache picks its write data by the index of the winning
+channel and holds each bank as two slices of 256 bits (``irz_bcache_data_slice``). Both changes
+bring it from 53,212 to 34,639 cells, so it is laid out whole. The k-merge core is split into its
+row queues with the min tree (``irz_gemm_merge_rows``) and its group queue with the member emit and
+output queue (``irz_gemm_merge_emit``), which the metadata fetcher places as blocks. The 35 cells of
+window sequencing left in the core go to the metadata fetcher's own run.
 
 The other units keep more than the limit in their own run, because their repeated children differ by
 an index parameter (read engine, accumulator, scaling stage) or because the parent of a set of lanes

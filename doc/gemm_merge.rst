@@ -18,7 +18,11 @@ on bcol. The unit sits inside ``irz_meta_fetch`` next to ``irz_gemm_scan``.
    * - ``irz_gemm_merge_load``
      - plan routing, merge buffer writes, row end table of each half, FIFO window bypass
    * - ``irz_gemm_merge_core``
-     - merge buffer RAMs, row queues, refill, min tree, group queue, member emit
+     - window sequencing and use of the two halves, around the two modules below
+   * - ``irz_gemm_merge_rows``
+     - key RAM of the merge buffer, row queues, refill, min tree
+   * - ``irz_gemm_merge_emit``
+     - payload RAM of the merge buffer, group queue, member emit, output queue
    * - ``irz_gemm_merge_out``
      - hold queue, kmask, panel subranges, aload, feed and kgrp queues
    * - ``irz_gemm_merge_walk``

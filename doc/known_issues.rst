@@ -13,10 +13,10 @@ Features not in this build
    * - Item
      - Reason
    * - ``make pnr``, ``make gate``
-     - Not complete. The layout plan in doc/flow.rst holds 36 runs within the limit at
-       ``IrzLayoutCfg`` and three above it. Two have been laid out and meet every check: the write
-       port (at its third attempt) and irz_spmm_src, whole. The others, about 26 hours on three
-       cores one after another, have not been run to the end. The netlist of the top at ``IrzTestCfg`` (5,127,559
+     - Not complete. The layout plan in doc/flow.rst holds 41 runs within the limit at
+       ``IrzLayoutCfg``. Two have been laid out and meet every check: the write port (at its third
+       attempt) and irz_spmm_src, whole. The others, about 31 hours on three cores one after
+       another, have not been run to the end. The netlist of the top at ``IrzTestCfg`` (5,127,559
        cells without the block array, ``make gate``) passed the top-level test ``spmv_hand_fp32_4x4``
        in Verilator (``make gate-test``) and the reset check in Icarus (``make gate-reset``), before
        the RTL split of five layout pieces and before the reset stages and boundary registers. Neither
@@ -24,12 +24,6 @@ Features not in this build
        outputs (3,049,126 cells), because Icarus cannot hold the whole netlist, and needs a memory
        limit of 16 GB. The block array is RTL, not gates, in both checks, because its four block
        units map to about 5.4 million cells. Only one top-level test has run on the gates.
-   * - Layout runs above the limit
-     - Three runs of the plan are above 50,000 cells: ``bcache_data`` 53,212, ``gemm_merge_core``
-       52,289 and ``out_asm`` 51,072. The first two hold only FIFOs and RAM wrappers below their own
-       logic, and the two packers of the output assembler differ by parameter, so none has a block to
-       take out. Scaled from earlier runs they need about 16 GB in detailed routing, which the machine
-       has only when nothing else runs. The B cache and the metadata fetcher wait for the first two.
    * - Units that cannot be laid out on this machine
      - A child can be a block only when its instances share their parameters. The read engine keeps
        its 20 read clients in its own run (about 456,000 cells), because they differ by ``Client``.

@@ -194,15 +194,15 @@ from synthesis at that configuration (doc/flow.rst, Layout):
 | `irz_spgemm_top`, own logic | 3,911 | every unit below and the block array | 3,911 | waits for every unit |
 | `irz_spmv_path`, own logic | 9,370 | `spmv_unit` (4), `spmv_gather`, `scale` | about 10,300 with the row dispatch | waits for the scaling stage |
 | `irz_spmm_src` | 29,038 | - | 29,038 | whole |
-| `irz_out_asm` | 51,072 | - | 51,072 | whole, above the limit |
+| `irz_out_asm` | 51,538 | `out_value_queue` (20,143) | 30,914 | blocks |
 | `irz_wr_engine` | 60,737 | `wr_engine_port` (2, 20,516) | 19,705 | blocks |
 | `irz_spmv_unit` | 84,826 | `spmv_idx_buf` (21,439), `spmv_unit_issue` (27,714) | 35,673 | blocks |
 | `irz_cmd_proc` | 106,699 | `cmd_queue` (16, 2,664), `cmd_check` (40,287) | 23,739 | blocks |
 | `irz_spmm_gather` | 115,761 | `spmm_gather_pack_row` (4, 10,677), `spmm_gather_pack_emit` (12,402), `spmm_gather_addr` (22,205) | 38,428 | blocks |
+| `irz_bcache` | 116,307 | `bcache_tags` (25,860), `bcache_deliver` (20,571), `bcache_data` (34,639) | 35,913 | blocks |
 | `irz_gemm_feed` | 116,435 | `gemm_feed_job_queue` (4, 13,179), `gemm_feed_member` (27,709) | 36,010 | blocks |
-| `irz_bcache` | 135,375 | `bcache_tags` (25,860), `bcache_deliver` (20,571), `bcache_data` (53,212) | 35,732 | blocks, `bcache_data` above the limit |
 | `irz_spmv_gather` | 265,664 | `spmv_gather_bank` (16, `irz_ram_sp` of 16 x 128 bits in flops, 11,755), `spmv_gather_group` (2, 19,095) | 39,389 | blocks |
-| `irz_meta_fetch` | 337,032 | `gemm_scan_win` (5,385), `gemm_scan_req` (5,431), `gemm_scan_tag` (8,180), `gemm_scan_walk` (14,032), `gemm_scan_idx` (20,390), `gemm_scan_bfetch_rowptr` (26,574), `gemm_scan_bfetch_colidx` (22,807), `gemm_scan_bfetch_fill` (23,580), `gemm_merge_load` (5,210), `gemm_merge_out` (11,508), `gemm_merge_walk` (28,952), `gemm_merge_core` (52,289), `meta_rowptr` (2, 34,698), `meta_colidx` (21,548) | 21,843 | blocks, `gemm_merge_core` above the limit |
+| `irz_meta_fetch` | 337,200 | `gemm_scan_win` (5,385), `gemm_scan_req` (5,431), `gemm_scan_tag` (8,180), `gemm_scan_walk` (14,032), `gemm_scan_idx` (20,390), `gemm_scan_bfetch_rowptr` (26,574), `gemm_scan_bfetch_colidx` (22,807), `gemm_scan_bfetch_fill` (23,580), `gemm_merge_load` (5,210), `gemm_merge_out` (11,508), `gemm_merge_walk` (28,952), `gemm_merge_rows` (33,088), `gemm_merge_emit` (18,854), `meta_rowptr` (2, 34,698), `meta_colidx` (21,548) | 21,878 | blocks |
 | `irz_convert` | 425,867 | `convert_bcsr_lane` (4, 32,319), `convert_bcsr_rowptr` (37,581), `convert_bcsr_vpack` (58,478), `convert_bcsr_merge` (11,980), `meta_rowptr` (34,904) | about 154,000 | above the limit: the CSR side and its packers stay in the run |
 | `irz_rd_engine` | 521,779 | `rd_engine_port` (4, 16,466) | about 456,000 with the 20 read clients | above the limit: the clients differ by `Client` |
 | `irz_vec_unit` | 608,503 | `fma_fp32` (16, 10,096), `fma_fp64` (8, 34,889), `vec_dot` (10,777) | about 76,000 with the lane group | above the limit: the lane group's own logic is 64,512 cells |
@@ -210,8 +210,8 @@ from synthesis at that configuration (doc/flow.rst, Layout):
 | `irz_scale` | 1,126,314 | `fma_fp32` (32), `fma_fp64` (8), `spmm_out_pack_row` (4, 29,097), `spmm_out_read_c_row` (4, 15,579), `spmv_ywrite` (32,101) | over 190,000 with the four lane groups | above the limit: the lane groups differ by `HasFp64` |
 | `irz_block_unit` (one of four) | about 1,351,345 | `fma_fp32` (64), `fma_fp64` (16), `mac_int8` (64, 1,205), `block_issue` (5,739) | about 64,100 | above the limit |
 
-The units above the limit need more memory than the machine has, or an RTL change that gives their
-repeated children the same parameters (doc/known_issues.rst). syn/pnr_table.py reads the reports of
+The units above the limit need an RTL change that gives their repeated children the same parameters
+or divides their own logic (doc/known_issues.rst). syn/pnr_table.py reads the reports of
 each run:
 
 | run | cells | area (um2) | setup WC / BC (ps) | hold WC / BC (ps) | unrouted nets | DRC | measured by |
