@@ -1054,13 +1054,13 @@ those of its blocks, and include its flop FIFOs and RAM wrappers.
      - ``spgemm_top``
      - every unit below and the block array
      - 3,911
-     - waits for every unit
+     - waits for every unit and for blocks within blocks
    * - ``irz_spmv_path``, own logic
      - 9,370
      - ``spmv_path``
      - ``spmv_unit`` (4), ``spmv_gather``, ``scale``
      - about 10,300 with the row dispatch
-     - waits for the scaling stage
+     - waits for the scaling stage and for blocks within blocks
    * - ``irz_spmm_src``
      - 29,038
      - ``spmm_src``
@@ -1180,6 +1180,63 @@ an index parameter (read engine, accumulator, scaling stage) or because the pare
 holds much logic of its own (the lane group of the vector unit and each block unit). The converter's CSR side keeps its packers, which differ by parameter.
 These units need an RTL change before they can be laid out on this machine, and the SpMV path and the
 top's glue wait for them (doc/known_issues.rst).
+
+Parent runs of the SpMV path and the top
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The SpMV path's own run holds its reset stage, command register, row dispatch
+(``irz_spmv_dispatch``), the arbiters of the index requests and of the finished rows, and the
+connections between its children, about 10,300 cells. It places six blocks: the four SpMV units, the
+gather cache and the scaling stage. The top's own run holds the reset synchronizer, the reset stage
+of the glue and the multiplexers that route the shared links by opcode (3,911 cells), and places
+every unit and the block array as blocks.
+
+The flow cannot take either run yet. Every block of both runs except the SPMM source is laid out
+around blocks of its own, and the flow has one level of blocks. A block keeps the platform grid and
+routes up to M6, and its parent adds M7 straps and routes up to M7. A unit with blocks that is itself
+placed as a block therefore needs the SpMV path to add M8 straps over it, and the top, which places
+the SpMV path, M9 straps. ASAP7 has both layers (tracks 0.080 um apart), so each level can take the
+next layer up, but ``pnr_block_args`` and ``syn/pdn_parent.tcl`` give every block M6 and every parent
+M7.
+
+The die is the other limit. Every run is floorplanned at 40% utilization, and a block counts in its
+parent with its whole die, so each level of blocks multiplies the area by 2.5. The dies below follow
+from the synthesized areas at ``IrzLayoutCfg`` (the scaling stage at full size, because it has not
+been synthesized at the layout configuration), with halos left out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Area of cells and macros (um2)
+     - Die at 40% (um2)
+     - Side (um)
+   * - ``irz_spmv_unit`` (one of four), around ``spmv_idx_buf`` (4,863) and ``spmv_unit_issue``
+       (3,798)
+     - 14,436
+     - 68,570
+     - 262
+   * - ``irz_spmv_gather``, around 16 banks (1,650 each) and two groups (2,170 each)
+     - 34,773
+     - 202,025
+     - 449
+   * - ``irz_scale``, around its 40 lanes, packers, old C readers and y writer
+     - about 141,650
+     - about 740,000
+     - about 860
+
+With about 1,500 um2 of its own logic, the SpMV path then needs a die of about 3.05 mm2 (1.75 mm on
+a side) for 235,700 um2 of cells and macros, 13 times their area. The block array alone, whose four
+block units hold 164,492 um2 each with their lanes, comes to about 10 mm2 by the same rule, so the
+top's die is more than 30 mm2. A parent whose area is mostly blocks can take a higher utilization
+(``CORE_UTILIZATION`` in its ``PNR_FLOW_<name>``). At 70% for every parent run, the SpMV path comes
+to about 1.0 mm2.
+
+A floorplan-only trial checked a die of that size. The row dispatch alone was floorplanned on a
+die of 1,770 um square with ``syn/pdn_parent.tcl``. Floorplan, tap cells (228,970) and power grid
+took 3 min 33 s and 1.56 GB at most, 2 min 28 s and all of that memory in the power grid. A die of
+the top's size holds ten times that area, and the power grid would need about 16 GB scaled by area,
+less where blocks cover the rows. Placement and routing were not tried on such a die.
 
 Port delays
 ~~~~~~~~~~~

@@ -34,7 +34,10 @@ Features not in this build
        cells without its lanes) and each block unit (about 64,100 without its lanes and issue stage)
        are above the limit in their own logic. Each needs an RTL change, such as the index as an
        input port or a split of the parent, before it can be laid out here. The SpMV path and the
-       top's glue take these units as blocks and wait for them.
+       top's glue take these units as blocks and wait for them. Both also place blocks that hold
+       blocks, which the flow does not support yet (one grid layer per level, M8 and M9), and at 40%
+       utilization on every level their dies come to about 3 mm2 and more than 30 mm2 (doc/flow.rst,
+       Parent runs of the SpMV path and the top).
 
 Targets
 -------

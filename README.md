@@ -191,8 +191,8 @@ from synthesis at that configuration (doc/flow.rst, Layout):
 
 | unit | cells | blocks (instances, cells each) | cells of its own run | route |
 |---|---|---|---|---|
-| `irz_spgemm_top`, own logic | 3,911 | every unit below and the block array | 3,911 | waits for every unit |
-| `irz_spmv_path`, own logic | 9,370 | `spmv_unit` (4), `spmv_gather`, `scale` | about 10,300 with the row dispatch | waits for the scaling stage |
+| `irz_spgemm_top`, own logic | 3,911 | every unit below and the block array | 3,911 | waits for every unit and for blocks within blocks |
+| `irz_spmv_path`, own logic | 9,370 | `spmv_unit` (4), `spmv_gather`, `scale` | about 10,300 with the row dispatch | waits for the scaling stage and for blocks within blocks |
 | `irz_spmm_src` | 29,038 | - | 29,038 | whole |
 | `irz_out_asm` | 51,538 | `out_value_queue` (20,143) | 30,914 | blocks |
 | `irz_wr_engine` | 60,737 | `wr_engine_port` (2, 20,516) | 19,705 | blocks |
