@@ -225,7 +225,9 @@ PNR_UNITS := spmm_src wr_engine_port wr_engine \
              gemm_scan_win gemm_scan_req gemm_scan_tag gemm_scan_walk gemm_scan_idx \
              gemm_scan_bfetch_rowptr gemm_scan_bfetch_colidx gemm_scan_bfetch_fill \
              gemm_merge_load gemm_merge_out gemm_merge_walk gemm_merge_core meta_rowptr meta_colidx meta_fetch \
-             out_asm
+             out_asm \
+             accum_ram accum_unit accum_drain accum \
+             fma_fp32 fma_fp64 scale_int8 spmm_out_pack_row spmm_out_read_c_row spmv_ywrite scale
 PNR_BLOCKS_wr_engine := wr_engine_port
 PNR_BLOCKS_spmv_unit := spmv_idx_buf spmv_unit_issue
 PNR_BLOCKS_cmd_proc := cmd_queue cmd_check
@@ -236,6 +238,8 @@ PNR_BLOCKS_spmv_gather := spmv_gather_bank spmv_gather_group
 PNR_BLOCKS_meta_fetch := gemm_scan_win gemm_scan_req gemm_scan_tag gemm_scan_walk gemm_scan_idx \
                          gemm_scan_bfetch_rowptr gemm_scan_bfetch_colidx gemm_scan_bfetch_fill \
                          gemm_merge_load gemm_merge_out gemm_merge_walk gemm_merge_core meta_rowptr meta_colidx
+PNR_BLOCKS_accum := accum_ram accum_unit accum_drain
+PNR_BLOCKS_scale := fma_fp32 fma_fp64 scale_int8 spmm_out_pack_row spmm_out_read_c_row spmv_ywrite
 PNR_BLOCK_UNITS := $(sort $(foreach blocks,$(filter PNR_BLOCKS_%,$(.VARIABLES)),$($(blocks))))
 
 pnr_top = $(or $(PNR_TOP_$(1)),irz_$(1))
@@ -257,6 +261,12 @@ pnr_flow = $(MAKE) -C $(FLOW_HOME) WORK_HOME=$(abspath $(BUILD)/pnr-$(1)) DESIGN
 PNR_TOP_spmv_gather_bank := irz_ram_sp
 PNR_PARAMS_spmv_gather_bank := Width 128 Depth 16
 PNR_PARAMS_spmv_gather_group := GroupSets 4
+
+# the 32 rams of the accumulator are flop rams of 8 x 512 bits, and the packer rows of the scaling
+# stage hold six beats
+PNR_TOP_accum_ram := irz_ram_1r1w
+PNR_PARAMS_accum_ram := Width 512 Depth 8
+PNR_PARAMS_spmm_out_pack_row := RowDepth 6
 
 # a four-entry register array of 1,089 bits is over the flow's limit for inferred memories
 PNR_FLOW_out_asm := SYNTH_MEMORY_MAX_BITS=8192

@@ -14,7 +14,8 @@ The accumulator is built from four modules:
 * ``irz_accum`` holds the window control of both halves, the written-slot flags, the RAM array and the
   drain order.
 * ``irz_accum_unit`` (one per block unit) holds the hazard tracker, the address stages, the bypass,
-  the sum register and the result write.
+  the sum register, the result write and the drain's read data select over the unit's own banks. Its
+  unit number is an input port tied by ``irz_accum``, so the four instances are one module.
 * ``irz_accum_drain`` scans the written slots of a half (every panel column for SPMM), reads them,
   drops zero blocks and queues the records.
 * ``irz_accum_check`` is a simulation-only reference of every slot, used by the assertions.

@@ -52,7 +52,9 @@ Structure
      - scaling stage of SPMV and SPMM: command mode, lane input register, lane groups, result tags,
        sticky flags, and the RdYOld and WrSpmvY channels of both commands
    * - irz_scale_lanes
-     - one lane group, four alpha and beta FMA pairs and the INT8 lanes
+     - one lane group, four alpha and beta FMA pairs and four INT8 lanes
+   * - irz_scale_int8
+     - one INT8 lane: partial products, their sum and the delay to the FP32 lane latency
    * - irz_spmv_scale
      - old y reads and entry of finished rows into the lanes, scaled-row queue
    * - irz_spmv_ywrite
@@ -201,10 +203,10 @@ Scaling and y writes
 SPMV and SPMM share one scaling stage (irz_scale), because only one command runs at a time. It holds
 the command mode from the start (type, alpha, beta and whether beta is zero), a register in front of
 the lanes, four lane groups (irz_scale_lanes) and a tag pipeline that follows them. Each group has
-four irz_fma_fp32 pairs for BF16 and FP32 and four 32-bit integer lanes for INT8, and group 0 also
-has the four irz_fma_fp64 pairs. SPMV uses group 0 and SPMM all four. The two sides own their
-channels in turn, RdYOld and WrSpmvY following the command mode, and each side sees the read data and
-the write ready only during its own command.
+four irz_fma_fp32 pairs for BF16 and FP32 and four 32-bit integer lanes (irz_scale_int8) for INT8,
+and group 0 also has the four irz_fma_fp64 pairs. SPMV uses group 0 and SPMM all four. The two sides
+own their channels in turn, RdYOld and WrSpmvY following the command mode, and each side sees the read
+data and the write ready only during its own command.
 
 Finished rows are taken one per cycle from the four units and the dispatcher. When beta is zero
 (+0 or -0, or 0 for INT8) a row enters the lanes as it arrives, y = fma(alpha, s, -0) is computed and

@@ -343,7 +343,10 @@ module irz_accum #(
 
   // units
   logic [NumUnits-1:0] unit_busy;
+  logic [AccBlockW-1:0] unit_drain_block[NumUnits];
   logic [1:0] accepting;
+  logic [BankW-1:0] drain_bank_q;
+  logic drain_sub_q;
 
   for (genvar h = 0; h < 2; h++) begin : g_accepting
     assign accepting[h] = open_q[h] & ~(draining_q & (drain_half_q == 1'(h)));
@@ -361,43 +364,45 @@ module irz_accum #(
     end
 
     irz_accum_unit #(
-        .Cfg (Cfg),
-        .Unit(u)
+        .Cfg(Cfg)
     ) u_unit (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_n),
-        .kill_i        (kill),
-        .fp64_i        (fp64_q),
-        .open_i        (accepting),
-        .plog_i        (plog),
-        .req_valid_i   (acc_req_valid_i[u]),
-        .req_ready_o   (acc_req_ready_o[u]),
-        .req_tag_i     (acc_req_tag_i[u]),
-        .sum_o         (acc_sum_o[u]),
-        .rd_valid_o    (unit_rd_valid[u]),
-        .rd_half_o     (unit_rd_half[u]),
-        .rd_bank_hi_o  (unit_rd_bank_hi[u]),
-        .rd_sub_o      (unit_rd_sub[u]),
-        .rd_word_o     (unit_rd_word[u]),
-        .rd_data_i     (unit_rdata),
-        .look_valid_o  (look_valid[u]),
-        .look_half_o   (look_half[u]),
-        .look_index_o  (look_index[u]),
-        .look_written_i(look_written[u]),
-        .res_valid_i   (acc_res_valid_i[u]),
-        .res_i         (acc_res_i[u]),
-        .wr_valid_o    (unit_wr_valid[u]),
-        .wr_half_o     (unit_wr_half[u]),
-        .wr_bank_hi_o  (unit_wr_bank_hi[u]),
-        .wr_sub_o      (unit_wr_sub[u]),
-        .wr_word_o     (unit_wr_word[u]),
-        .busy_o        (unit_busy[u])
+        .clk_i          (clk_i),
+        .rst_ni         (rst_n),
+        .unit_i         ((BankW - 1)'(u)),
+        .kill_i         (kill),
+        .fp64_i         (fp64_q),
+        .open_i         (accepting),
+        .plog_i         (plog),
+        .req_valid_i    (acc_req_valid_i[u]),
+        .req_ready_o    (acc_req_ready_o[u]),
+        .req_tag_i      (acc_req_tag_i[u]),
+        .sum_o          (acc_sum_o[u]),
+        .rd_valid_o     (unit_rd_valid[u]),
+        .rd_half_o      (unit_rd_half[u]),
+        .rd_bank_hi_o   (unit_rd_bank_hi[u]),
+        .rd_sub_o       (unit_rd_sub[u]),
+        .rd_word_o      (unit_rd_word[u]),
+        .rd_data_i      (unit_rdata),
+        .look_valid_o   (look_valid[u]),
+        .look_half_o    (look_half[u]),
+        .look_index_o   (look_index[u]),
+        .look_written_i (look_written[u]),
+        .res_valid_i    (acc_res_valid_i[u]),
+        .res_i          (acc_res_i[u]),
+        .wr_valid_o     (unit_wr_valid[u]),
+        .wr_half_o      (unit_wr_half[u]),
+        .wr_bank_hi_o   (unit_wr_bank_hi[u]),
+        .wr_sub_o       (unit_wr_sub[u]),
+        .wr_word_o      (unit_wr_word[u]),
+        .drain_half_i   (drain_half_q),
+        .drain_bank_hi_i(drain_bank_q[BankW-1]),
+        .drain_sub_i    (drain_sub_q),
+        .drain_block_o  (unit_drain_block[u]),
+        .busy_o         (unit_busy[u])
     );
   end
 
   // drain read data, one cycle after the read
-  logic [BankW-1:0] drain_bank_q;
-  logic drain_sub_q;
   logic [AccBlockW-1:0] drain_block;
 
   always_ff @(posedge clk_i) begin
@@ -407,9 +412,7 @@ module irz_accum #(
     end
   end
 
-  assign drain_block = fp64_q ?
-      {ram_rdata[drain_half_q][drain_bank_q][1], ram_rdata[drain_half_q][drain_bank_q][0]} :
-      {LineW'(0), ram_rdata[drain_half_q][drain_bank_q][drain_sub_q]};
+  assign drain_block = unit_drain_block[drain_bank_q[BankW-2:0]];
 
   logic drain_busy;
 

@@ -1,6 +1,5 @@
 module irz_accum_unit #(
     parameter irz_pkg::irz_cfg_t Cfg = irz_pkg::IrzDefaultCfg,
-    parameter int unsigned Unit = 0,
     localparam int unsigned HalfSlots = Cfg.AccumBlocks / 2,
     localparam int unsigned SlotW = $clog2(HalfSlots),
     localparam int unsigned BankW = $clog2(Cfg.AccumBanks),
@@ -10,11 +9,13 @@ module irz_accum_unit #(
 ) (
     input  logic                                                      clk_i,
     input  logic                                                      rst_ni,
+    // tied by the parent, so that the four units are one module in layout
+    input  logic                  [             BankW-2:0]            unit_i,
     input  logic                                                      kill_i,
     input  logic                                                      fp64_i,
     // per half: window open and log2 of the panel width
     input  logic                  [                   1:0]            open_i,
-    input  logic                  [              LogW-1:0]            plog_i        [2],
+    input  logic                  [              LogW-1:0]            plog_i         [2],
     // product handshake and sum
     input  logic                                                      req_valid_i,
     output logic                                                      req_ready_o,
@@ -40,6 +41,11 @@ module irz_accum_unit #(
     output logic                                                      wr_bank_hi_o,
     output logic                                                      wr_sub_o,
     output logic                  [             WordW-1:0]            wr_word_o,
+    // drain read of the unit's own banks, selected one cycle after the read
+    input  logic                                                      drain_half_i,
+    input  logic                                                      drain_bank_hi_i,
+    input  logic                                                      drain_sub_i,
+    output logic                  [irz_pkg::AccBlockW-1:0]            drain_block_o,
     output logic                                                      busy_o
 );
 
@@ -242,6 +248,13 @@ module irz_accum_unit #(
   assign wr_sub_o = write_place.sub;
   assign wr_word_o = write_place.word;
 
+  // drain data
+  assign drain_block_o = fp64_i ? {
+    rd_data_i[{drain_half_i, drain_bank_hi_i, 1'b1}], rd_data_i[{drain_half_i, drain_bank_hi_i, 1'b0}]
+  } : {
+    LineW'(0), rd_data_i[{drain_half_i, drain_bank_hi_i, drain_sub_i}]
+  };
+
 `ifndef SYNTHESIS
   logic [Depth:1] result_due;
 
@@ -268,7 +281,7 @@ module irz_accum_unit #(
       data_valid && data_stage.live |-> res_valid_i && res_i.tag.half == data_stage.place.half);
   unit_owns_slot_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fire |-> stage0.slot[BankW-2:0] == (BankW - 1)'(Unit));
+      fire |-> stage0.slot[BankW-2:0] == unit_i);
   col_in_panel_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       fire |-> (SlotW + 1)'(req_tag_i.col) < ((SlotW + 1)'(1) << plog_i[req_tag_i.half]));

@@ -1,6 +1,7 @@
 rtl/arith/irz_fma_core.sv
 rtl/arith/irz_fma_fp32.sv
 rtl/arith/irz_fma_fp64.sv
+rtl/spmv/irz_scale_int8.sv
 rtl/spmv/irz_scale_lanes.sv
 rtl/spmv/irz_spmv_scale.sv
 rtl/spmv/irz_spmv_ywrite.sv

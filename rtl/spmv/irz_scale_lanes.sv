@@ -16,7 +16,9 @@ module irz_scale_lanes #(
     // verilator lint_on UNUSEDSIGNAL
     input  logic [ Lanes-1:0] go_i,
     input  logic [PieceW-1:0] sum_i,
+    // verilator lint_off UNUSEDSIGNAL
     input  logic [PieceW-1:0] old_i,
+    // verilator lint_on UNUSEDSIGNAL
     output logic [PieceW-1:0] result_o,
     output logic              invalid_o,
     output logic              overflow_o
@@ -24,7 +26,6 @@ module irz_scale_lanes #(
 
   import irz_pkg::*;
 
-  localparam int unsigned Lat32 = Fp32AddStages + Fp32MulStages + Fp32AddStages;
   localparam logic [31:0] NegZero32 = 32'h8000_0000;
   localparam logic [63:0] NegZero64 = 64'h8000_0000_0000_0000;
 
@@ -166,43 +167,22 @@ module irz_scale_lanes #(
     end
   end
 
-  // int8: alpha s + beta c_old in 32-bit wrap from 16-bit partial products
-  logic [31:0] int_part_q[Lanes][6];
-  logic [31:0] int_y_q   [Lat32] [Lanes];
-  logic [Lanes-1:0] int_go_q;
+  // int8 lanes
+  logic [31:0] int_result[Lanes];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      int_go_q <= '0;
-    end else if (clear_i) begin
-      int_go_q <= '0;
-    end else begin
-      int_go_q <= int8_i ? go_i : '0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int i = 0; i < Lanes; i++) begin
-      if (go_i[i] && int8_i) begin
-        logic [31:0] s;
-        logic [31:0] old;
-        s   = sum_i[32*i+:32];
-        old = beta_zero_i ? 32'd0 : old_i[32*i+:32];
-        int_part_q[i][0] <= alpha_i[15:0] * s[15:0];
-        int_part_q[i][1] <= {16'(alpha_i[15:0] * s[31:16]), 16'd0};
-        int_part_q[i][2] <= {16'(alpha_i[31:16] * s[15:0]), 16'd0};
-        int_part_q[i][3] <= beta_i[15:0] * old[15:0];
-        int_part_q[i][4] <= {16'(beta_i[15:0] * old[31:16]), 16'd0};
-        int_part_q[i][5] <= {16'(beta_i[31:16] * old[15:0]), 16'd0};
-      end
-      if (int_go_q[i]) begin
-        int_y_q[1][i] <= int_part_q[i][0] + int_part_q[i][1] + int_part_q[i][2] +
-            int_part_q[i][3] + int_part_q[i][4] + int_part_q[i][5];
-      end
-      for (int s = 2; s < Lat32; s++) begin
-        int_y_q[s][i] <= int_y_q[s-1][i];
-      end
-    end
+  for (genvar i = 0; i < Lanes; i++) begin : gen_lane_int8
+    irz_scale_int8 u_int8 (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .clear_i    (clear_i),
+        .go_i       (go_i[i] & int8_i),
+        .beta_zero_i(beta_zero_i),
+        .alpha_i    (alpha_i[31:0]),
+        .beta_i     (beta_i[31:0]),
+        .sum_i      (sum_i[32*i+:32]),
+        .old_i      (old_i[32*i+:32]),
+        .result_o   (int_result[i])
+    );
   end
 
   // results and flags at the lane latency of the type
@@ -212,7 +192,7 @@ module irz_scale_lanes #(
       if (fp64_i) begin
         result_o[64*i+:64] = alpha_result64[i];
       end else if (int8_i) begin
-        result_o[32*i+:32] = int_y_q[Lat32-1][i];
+        result_o[32*i+:32] = int_result[i];
       end else begin
         result_o[32*i+:32] = alpha_result32[i];
       end

@@ -88,11 +88,11 @@ module irz_accum_unit_formal #(
   assign plog[1] = LogW'(plog_i[1]);
 
   irz_accum_unit #(
-      .Cfg (Cfg),
-      .Unit(0)
+      .Cfg(Cfg)
   ) u_dut (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .unit_i        ('0),
       .kill_i        (kill_i),
       .fp64_i        (fp64_i),
       .open_i        (open_i),
@@ -118,6 +118,10 @@ module irz_accum_unit_formal #(
       .wr_bank_hi_o  (wr_bank_hi),
       .wr_sub_o      (wr_sub),
       .wr_word_o     (wr_word),
+      .drain_half_i  (1'b0),
+      .drain_bank_hi_i(1'b0),
+      .drain_sub_i   (1'b0),
+      .drain_block_o (),
       .busy_o        (busy)
   );
 
