@@ -227,7 +227,8 @@ PNR_UNITS := spmm_src wr_engine_port wr_engine \
              gemm_merge_load gemm_merge_out gemm_merge_walk gemm_merge_core meta_rowptr meta_colidx meta_fetch \
              out_asm \
              accum_ram accum_unit accum_drain accum \
-             fma_fp32 fma_fp64 scale_int8 spmm_out_pack_row spmm_out_read_c_row spmv_ywrite scale
+             fma_fp32 fma_fp64 scale_int8 spmm_out_pack_row spmm_out_read_c_row spmm_out_read_c_walk \
+             spmv_scale spmv_ywrite scale
 PNR_BLOCKS_wr_engine := wr_engine_port
 PNR_BLOCKS_spmv_unit := spmv_idx_buf spmv_unit_issue
 PNR_BLOCKS_cmd_proc := cmd_queue cmd_check
@@ -239,7 +240,8 @@ PNR_BLOCKS_meta_fetch := gemm_scan_win gemm_scan_req gemm_scan_tag gemm_scan_wal
                          gemm_scan_bfetch_rowptr gemm_scan_bfetch_colidx gemm_scan_bfetch_fill \
                          gemm_merge_load gemm_merge_out gemm_merge_walk gemm_merge_core meta_rowptr meta_colidx
 PNR_BLOCKS_accum := accum_ram accum_unit accum_drain
-PNR_BLOCKS_scale := fma_fp32 fma_fp64 scale_int8 spmm_out_pack_row spmm_out_read_c_row spmv_ywrite
+PNR_BLOCKS_scale := fma_fp32 fma_fp64 scale_int8 spmm_out_pack_row spmm_out_read_c_row spmm_out_read_c_walk \
+                    spmv_scale spmv_ywrite
 PNR_BLOCK_UNITS := $(sort $(foreach blocks,$(filter PNR_BLOCKS_%,$(.VARIABLES)),$($(blocks))))
 
 pnr_top = $(or $(PNR_TOP_$(1)),irz_$(1))
@@ -262,11 +264,12 @@ PNR_TOP_spmv_gather_bank := irz_ram_sp
 PNR_PARAMS_spmv_gather_bank := Width 128 Depth 16
 PNR_PARAMS_spmv_gather_group := GroupSets 4
 
-# the 32 rams of the accumulator are flop rams of 8 x 512 bits, and the packer rows of the scaling
-# stage hold six beats
+# the 32 rams of the accumulator are flop rams of 8 x 512 bits, the packer rows of the scaling stage
+# hold six beats and its row tags are 37 bits wide
 PNR_TOP_accum_ram := irz_ram_1r1w
 PNR_PARAMS_accum_ram := Width 512 Depth 8
 PNR_PARAMS_spmm_out_pack_row := RowDepth 6
+PNR_PARAMS_spmv_scale := TagW 37
 
 # a four-entry register array of 1,089 bits is over the flow's limit for inferred memories
 PNR_FLOW_out_asm := SYNTH_MEMORY_MAX_BITS=8192
@@ -284,6 +287,12 @@ PNR_FLOW_spmv_unit_issue := $(PNR_PINS)
 PNR_FLOW_spmm_gather_pack_emit := $(PNR_PINS)
 PNR_FLOW_gemm_feed_job_queue := $(PNR_PINS)
 PNR_FLOW_bcache_deliver := $(PNR_PINS)
+# an accumulator unit brings out 7,245 port bits from 3,050 um2 of cells, which the die edge at 40%
+# cannot hold even one track apart
+PNR_FLOW_accum_unit := $(PNR_PINS) CORE_UTILIZATION=25
+# hold at BC on the read address of a register file macro of the row queues needs the margin that
+# the earlier layout of this stage took
+PNR_FLOW_spmv_scale := HOLD_SLACK_MARGIN=5
 
 pnr:
 	@[ -n "$(FLOW_HOME)" ] || { echo "FLOW_HOME is not set"; exit 1; }

@@ -1026,10 +1026,15 @@ a path to VDD (Layout results, below).
 
 A block is chosen by module name, and one abstract serves every instance of that module in the
 parent. A child can therefore be a block only when all its instances in the parent have the same
-parameters. The read clients (``Client``), the accumulator units (``Unit``), the lane groups of the
-scaling stage (``HasFp64``), the write ingress stages (``Port``) and the packers of the output
-assembler and of the CSR converter (``EntryBytes``, ``InBytes``, ``Region``) differ by parameter, so
-they stay in their parent's run.
+parameters. The read clients (``Client``), the lane groups of the scaling stage (``HasFp64``), the
+write ingress stages (``Port``) and the packers of the output assembler and of the CSR converter
+(``EntryBytes``, ``InBytes``, ``Region``) differ by parameter, so they stay in their parent's run.
+The lanes inside the lane groups (``irz_fma_fp32``, ``irz_fma_fp64`` and the INT8 lane
+``irz_scale_int8``) are blocks of the scaling stage all the same, because a block is found at any
+depth below its parent. The accumulator units take their unit number on an input (``unit_i``) that
+the accumulator ties to a constant, so the four are one block. Each unit also selects the drain's
+read data from its own eight RAMs, and the accumulator keeps only a 4-to-1 select of 1,024 bits,
+which brought its own run from 45,043 to 22,146 cells.
 
 Plan
 ~~~~
@@ -1140,17 +1145,17 @@ those of its blocks, and include its flop FIFOs and RAM wrappers.
      - about 76,000 with the lane group
      - above the limit: the lane group's own logic is 64,512 cells
    * - ``irz_accum``
-     - 914,340
+     - 920,916
      - ``accum``
-     - ``accum_ram`` (32, ``irz_ram_1r1w`` of 8 x 512 bits in flops, 24,233), ``accum_drain`` (23,656)
-     - about 115,000 with the four units
-     - above the limit: the units differ by ``Unit``
+     - ``accum_ram`` (32, ``irz_ram_1r1w`` of 8 x 512 bits in flops, 24,233), ``accum_unit`` (4, 25,087), ``accum_drain`` (23,477)
+     - 22,146
+     - blocks
    * - ``irz_scale``
-     - 1,126,314
+     - about 1,104,000
      - ``scale``
-     - ``fma_fp32`` (32), ``fma_fp64`` (8), ``spmm_out_pack_row`` (4, 29,097), ``spmm_out_read_c_row`` (4, 15,579), ``spmv_ywrite`` (32,101)
-     - over 190,000 with the four lane groups
-     - above the limit: the lane groups differ by ``HasFp64``
+     - ``fma_fp32`` (32, 12,126), ``fma_fp64`` (8, 38,047), ``scale_int8`` (16, 9,214), ``spmm_out_pack_row`` (4, 29,097), ``spmm_out_read_c_row`` (4, 15,579), ``spmm_out_read_c_walk`` (10,191), ``spmv_scale`` (9,860), ``spmv_ywrite`` (31,754)
+     - 33,843
+     - blocks
    * - ``irz_block_unit`` (one of four)
      - about 1,351,345
      - ``block_unit``
@@ -1158,19 +1163,21 @@ those of its blocks, and include its flop FIFOs and RAM wrappers.
      - about 64,100
      - above the limit
 
-Within the limit, the plan holds 36 runs of 783,925 cells in all, about 26 hours one after another
+Within the limit, the plan holds 49 runs of 1,068,579 cells in all, about 35 hours one after another
 on three cores: the SPMM source whole, and the write engine, the SpMV unit, the command processor,
-the SPMM gather, the A feed, the B cache, the gather cache and the metadata fetcher with their
-blocks. Three runs are above the limit and need about 16 GB each in detailed routing: the output
-assembler, whose two packers differ by parameter, the data banks of the B cache (``bcache_data``)
-and the k-merge core (``gemm_merge_core``), whose only children are FIFOs and RAM wrappers. The B
-cache and the metadata fetcher wait for them.
+the SPMM gather, the A feed, the B cache, the gather cache, the metadata fetcher, the accumulator
+and the scaling stage with their blocks. The scaling stage has no ``Cfg``, so its blocks were
+synthesized alone and its own run with the blocks as black boxes (``SYNTH_BLACKBOXES``), and its
+total is their sum. Three runs are above the limit and need about 16 GB each in detailed routing:
+the output assembler, whose two packers differ by parameter, the data banks of the B cache
+(``bcache_data``) and the k-merge core (``gemm_merge_core``), whose only children are FIFOs and RAM
+wrappers. The B cache and the metadata fetcher wait for them.
 
 The other units keep more than the limit in their own run, because their repeated children differ by
-an index parameter (read engine, accumulator, scaling stage) or because the parent of a set of lanes
-holds much logic of its own (the lane group of the vector unit and each block unit). The converter's CSR side keeps its packers, which differ by parameter.
-These units need an RTL change before they can be laid out on this machine, and the SpMV path and the
-top's glue wait for them (doc/known_issues.rst).
+an index parameter (read engine) or because the parent of a set of lanes holds much logic of its own
+(the lane group of the vector unit and each block unit). The converter's CSR side keeps its packers,
+which differ by parameter. These units need an RTL change before they can be laid out on this
+machine, and the SpMV path and the top's glue wait for them (doc/known_issues.rst).
 
 Port delays
 ~~~~~~~~~~~

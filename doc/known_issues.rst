@@ -13,9 +13,9 @@ Features not in this build
    * - Item
      - Reason
    * - ``make pnr``, ``make gate``
-     - Not complete. The layout plan in doc/flow.rst holds 36 runs within the limit at
+     - Not complete. The layout plan in doc/flow.rst holds 49 runs within the limit at
        ``IrzLayoutCfg`` and three above it. Two have been laid out and meet every check: the write
-       port (at its third attempt) and irz_spmm_src, whole. The others, about 26 hours on three
+       port (at its third attempt) and irz_spmm_src, whole. The others, about 35 hours on three
        cores one after another, have not been run to the end. The netlist of the top at ``IrzTestCfg`` (5,127,559
        cells without the block array, ``make gate``) passed the top-level test ``spmv_hand_fp32_4x4``
        in Verilator (``make gate-test``) and the reset check in Icarus (``make gate-reset``), before
@@ -33,14 +33,12 @@ Features not in this build
    * - Units that cannot be laid out on this machine
      - A child can be a block only when its instances share their parameters. The read engine keeps
        its 20 read clients in its own run (about 456,000 cells), because they differ by ``Client``.
-       The accumulator keeps its four units (about 115,000 cells with its own logic), because they
-       differ by ``Unit``. The scaling stage keeps its four lane groups (over 190,000 cells), because
-       they differ by ``HasFp64``. The converter keeps its CSR side with its packers, which differ by
-       ``InBytes`` and ``Region`` (about 154,000 cells). The lane group of the vector unit (64,512
-       cells without its lanes) and each block unit (about 64,100 without its lanes and issue stage)
-       are above the limit in their own logic. Each needs an RTL change, such as the index as an
-       input port or a split of the parent, before it can be laid out here. The SpMV path and the
-       top's glue take these units as blocks and wait for them.
+       The converter keeps its CSR side with its packers, which differ by ``InBytes`` and ``Region``
+       (about 154,000 cells). The lane group of the vector unit (64,512 cells without its lanes) and
+       each block unit (about 64,100 without its lanes and issue stage) are above the limit in their
+       own logic. Each needs an RTL change, such as the index as an input port or a split of the
+       parent, before it can be laid out here. The SpMV path and the top's glue take these units as
+       blocks and wait for them.
 
 Targets
 -------

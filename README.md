@@ -206,8 +206,8 @@ from synthesis at that configuration (doc/flow.rst, Layout):
 | `irz_convert` | 425,867 | `convert_bcsr_lane` (4, 32,319), `convert_bcsr_rowptr` (37,581), `convert_bcsr_vpack` (58,478), `convert_bcsr_merge` (11,980), `meta_rowptr` (34,904) | about 154,000 | above the limit: the CSR side and its packers stay in the run |
 | `irz_rd_engine` | 521,779 | `rd_engine_port` (4, 16,466) | about 456,000 with the 20 read clients | above the limit: the clients differ by `Client` |
 | `irz_vec_unit` | 608,503 | `fma_fp32` (16, 10,096), `fma_fp64` (8, 34,889), `vec_dot` (10,777) | about 76,000 with the lane group | above the limit: the lane group's own logic is 64,512 cells |
-| `irz_accum` | 914,340 | `accum_ram` (32, `irz_ram_1r1w` of 8 x 512 bits in flops, 24,233), `accum_drain` (23,656) | about 115,000 with the four units | above the limit: the units differ by `Unit` |
-| `irz_scale` | 1,126,314 | `fma_fp32` (32), `fma_fp64` (8), `spmm_out_pack_row` (4, 29,097), `spmm_out_read_c_row` (4, 15,579), `spmv_ywrite` (32,101) | over 190,000 with the four lane groups | above the limit: the lane groups differ by `HasFp64` |
+| `irz_accum` | 920,916 | `accum_ram` (32, `irz_ram_1r1w` of 8 x 512 bits in flops, 24,233), `accum_unit` (4, 25,087), `accum_drain` (23,477) | 22,146 | blocks |
+| `irz_scale` | about 1,104,000 | `fma_fp32` (32, 12,126), `fma_fp64` (8, 38,047), `scale_int8` (16, 9,214), `spmm_out_pack_row` (4, 29,097), `spmm_out_read_c_row` (4, 15,579), `spmm_out_read_c_walk` (10,191), `spmv_scale` (9,860), `spmv_ywrite` (31,754) | 33,843 | blocks |
 | `irz_block_unit` (one of four) | about 1,351,345 | `fma_fp32` (64), `fma_fp64` (16), `mac_int8` (64, 1,205), `block_issue` (5,739) | about 64,100 | above the limit |
 
 The units above the limit need more memory than the machine has, or an RTL change that gives their
