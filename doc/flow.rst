@@ -602,9 +602,9 @@ macros included.
      - +1,222.2
    * - irz_accum
      - ``make synth TOP=irz_accum``
-     - 171,625
-     - 91,775
-     - +906.4
+     - 183,825
+     - 93,431
+     - +1,050.5
    * - irz_out_asm
      - ``make synth TOP=irz_out_asm``
      - 44,419
@@ -690,8 +690,8 @@ the address pins of many regfile macros and is not buffered before placement. In
 worst path is combinational from ``cmd_start_i`` to ``fill_rd_rsp_ready_o``, and the path from the
 tag RAMs through the next-use search to the decision stage has +1,357.1 ps.
 
-In the accumulator the worst path runs from the drain's half flag through the drain slot selection
-to a read address pin of a RAM macro. The write address of each RAM is gated with that RAM's write
+In the accumulator the worst path runs from the FP64 mode flag through the panel width and the drain
+slot selection to a read address pin of a RAM macro. The write address of each RAM is gated with that RAM's write
 enable, so that no single net drives the write address pins of all 64 macros of a unit, because such
 a net is not buffered before placement.
 
@@ -710,7 +710,7 @@ the fill bank write enable into the read arbitration, which now takes the fill f
 valids alone.
 
 The units above, with four SpMV units, four block units and the array level, sum to about
-11,455,000 cells and 1,833,000 um2. The SpMV path is taken by its modules, and its own logic (two
+11,467,000 cells and 1,835,000 um2. The SpMV path is taken by its modules, and its own logic (two
 round-robin arbiters and the connections) has no run of its own.
 
 Timing of the whole top

@@ -162,7 +162,7 @@ and area:
 | irz_meta_fetch | 339,872 | 73,063 | +475.9 | `make synth TOP=irz_meta_fetch` |
 | irz_bcache | 295,084 | 126,454 | +199.2 | `make synth TOP=irz_bcache` |
 | irz_gemm_feed | 109,655 | 38,091 | +1,222.2 | `make synth TOP=irz_gemm_feed` |
-| irz_accum | 171,625 | 91,775 | +906.4 | `make synth TOP=irz_accum` |
+| irz_accum | 183,825 | 93,431 | +1,050.5 | `make synth TOP=irz_accum` |
 | irz_out_asm | 44,419 | 6,705 | +1,383.7 | `make synth TOP=irz_out_asm` |
 | irz_convert (both directions) | 417,737 | 77,433 | +1,051.5 | `make synth TOP=irz_convert` |
 | irz_scale (scaling stage of SPMV and SPMM, 40 FMA lanes, with the SPMM output packer and old C reader) | 1,135,471 | 141,650 | +252.0 | `make synth TOP=irz_scale` (69 minutes) |
@@ -177,7 +177,7 @@ and area:
 | irz_block_array, without its four block units | 427,898 | 49,260 | +565.8 | `make synth TOP=irz_block_array` |
 
 The units above, with four SpMV units, four block units and the array level, sum to about
-11,455,000 cells and 1,833,000 um2. The SpMV path (`irz_spmv_path`) is taken by its modules: four
+11,467,000 cells and 1,835,000 um2. The SpMV path (`irz_spmv_path`) is taken by its modules: four
 SpMV units, the gather cache, the dispatch and irz_scale. Its own logic, two round-robin arbiters
 and the connections between them, has no run of its own.
 
