@@ -602,9 +602,9 @@ macros included.
      - +1,222.2
    * - irz_accum
      - ``make synth TOP=irz_accum``
-     - 171,625
-     - 91,775
-     - +906.4
+     - 183,825
+     - 93,431
+     - +1,050.5
    * - irz_out_asm
      - ``make synth TOP=irz_out_asm``
      - 44,419
@@ -690,8 +690,8 @@ the address pins of many regfile macros and is not buffered before placement. In
 worst path is combinational from ``cmd_start_i`` to ``fill_rd_rsp_ready_o``, and the path from the
 tag RAMs through the next-use search to the decision stage has +1,357.1 ps.
 
-In the accumulator the worst path runs from the drain's half flag through the drain slot selection
-to a read address pin of a RAM macro. The write address of each RAM is gated with that RAM's write
+In the accumulator the worst path runs from the FP64 mode flag through the panel width and the drain
+slot selection to a read address pin of a RAM macro. The write address of each RAM is gated with that RAM's write
 enable, so that no single net drives the write address pins of all 64 macros of a unit, because such
 a net is not buffered before placement.
 
@@ -710,7 +710,7 @@ the fill bank write enable into the read arbitration, which now takes the fill f
 valids alone.
 
 The units above, with four SpMV units, four block units and the array level, sum to about
-11,455,000 cells and 1,833,000 um2. The SpMV path is taken by its modules, and its own logic (two
+11,467,000 cells and 1,835,000 um2. The SpMV path is taken by its modules, and its own logic (two
 round-robin arbiters and the connections) has no run of its own.
 
 Timing of the whole top
@@ -1026,10 +1026,15 @@ a path to VDD (Layout results, below).
 
 A block is chosen by module name, and one abstract serves every instance of that module in the
 parent. A child can therefore be a block only when all its instances in the parent have the same
-parameters. The read clients (``Client``), the accumulator units (``Unit``), the lane groups of the
-scaling stage (``HasFp64``), the write ingress stages (``Port``) and the packers of the output
-assembler and of the CSR converter (``EntryBytes``, ``InBytes``, ``Region``) differ by parameter, so
-they stay in their parent's run.
+parameters. The read clients (``Client``), the lane groups of the scaling stage (``HasFp64``), the
+write ingress stages (``Port``) and the packers of the output assembler and of the CSR converter
+(``EntryBytes``, ``InBytes``, ``Region``) differ by parameter, so they stay in their parent's run.
+The lanes inside the lane groups (``irz_fma_fp32``, ``irz_fma_fp64`` and the INT8 lane
+``irz_scale_int8``) are blocks of the scaling stage all the same, because a block is found at any
+depth below its parent. The accumulator units take their unit number on an input (``unit_i``) that
+the accumulator ties to a constant, so the four are one block. Each unit also selects the drain's
+read data from its own eight RAMs, and the accumulator keeps only a 4-to-1 select of 1,024 bits,
+which brought its own run from 45,043 to 22,146 cells.
 
 Plan
 ~~~~
@@ -1140,17 +1145,17 @@ those of its blocks, and include its flop FIFOs and RAM wrappers.
      - about 76,000 with the lane group
      - above the limit: the lane group's own logic is 64,512 cells
    * - ``irz_accum``
-     - 914,340
+     - 920,916
      - ``accum``
-     - ``accum_ram`` (32, ``irz_ram_1r1w`` of 8 x 512 bits in flops, 24,233), ``accum_drain`` (23,656)
-     - about 115,000 with the four units
-     - above the limit: the units differ by ``Unit``
+     - ``accum_ram`` (32, ``irz_ram_1r1w`` of 8 x 512 bits in flops, 24,233), ``accum_unit`` (4, 25,087), ``accum_drain`` (23,477)
+     - 22,146
+     - blocks
    * - ``irz_scale``
-     - 1,126,314
+     - about 1,104,000
      - ``scale``
-     - ``fma_fp32`` (32), ``fma_fp64`` (8), ``spmm_out_pack_row`` (4, 29,097), ``spmm_out_read_c_row`` (4, 15,579), ``spmv_ywrite`` (32,101)
-     - over 190,000 with the four lane groups
-     - above the limit: the lane groups differ by ``HasFp64``
+     - ``fma_fp32`` (32, 12,126), ``fma_fp64`` (8, 38,047), ``scale_int8`` (16, 9,214), ``spmm_out_pack_row`` (4, 29,097), ``spmm_out_read_c_row`` (4, 15,579), ``spmm_out_read_c_walk`` (10,191), ``spmv_scale`` (9,860), ``spmv_ywrite`` (31,754)
+     - 33,843
+     - blocks
    * - ``irz_block_unit`` (one of four)
      - about 1,351,345
      - ``block_unit``
@@ -1158,10 +1163,11 @@ those of its blocks, and include its flop FIFOs and RAM wrappers.
      - about 64,100
      - above the limit
 
-Within the limit, the plan holds 41 runs of 921,779 cells in all, about 31 hours one after another
-on three cores: the SPMM source whole, and the output assembler, the write engine, the SpMV unit,
-the command processor, the SPMM gather, the A feed, the B cache, the gather cache and the metadata
-fetcher with their blocks.
+Within the limit, the plan holds 53 runs: the SPMM source whole, and the output assembler, the write
+engine, the SpMV unit, the command processor, the SPMM gather, the A feed, the B cache, the gather
+cache, the metadata fetcher, the accumulator and the scaling stage with their blocks. The scaling
+stage has no ``Cfg``, so its blocks were synthesized alone and its own run with the blocks as black
+boxes (``SYNTH_BLACKBOXES``), and its total is their sum.
 
 The output assembler, the data store of the B cache and the k-merge core were above the limit until
 their RTL was changed as follows. The output assembler places its value queue
@@ -1176,10 +1182,10 @@ output queue (``irz_gemm_merge_emit``), which the metadata fetcher places as blo
 window sequencing left in the core go to the metadata fetcher's own run.
 
 The other units keep more than the limit in their own run, because their repeated children differ by
-an index parameter (read engine, accumulator, scaling stage) or because the parent of a set of lanes
-holds much logic of its own (the lane group of the vector unit and each block unit). The converter's CSR side keeps its packers, which differ by parameter.
-These units need an RTL change before they can be laid out on this machine, and the SpMV path and the
-top's glue wait for them (doc/known_issues.rst).
+an index parameter (read engine) or because the parent of a set of lanes holds much logic of its own
+(the lane group of the vector unit and each block unit). The converter's CSR side keeps its packers,
+which differ by parameter. These units need an RTL change before they can be laid out on this
+machine, and the SpMV path and the top's glue wait for them (doc/known_issues.rst).
 
 Parent runs of the SpMV path and the top
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
