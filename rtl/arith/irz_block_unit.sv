@@ -33,7 +33,6 @@ module irz_block_unit (
   // operands of one k-stage of the 32-bit cascade
   typedef struct packed {
     logic is_int;
-    logic spmv;
     logic [Dim-1:0][Dim-1:0] skip;
     logic [Dim-1:0] lane_en;
     logic [Dim-1:0][Elem32W-1:0] a;
@@ -82,6 +81,7 @@ module irz_block_unit (
 
   assign issue32 = accept & ~is_fp64;
 
+  stage32_t stage32_issue[Dim];
   stage32_t stage32_k[Dim];
   logic stage32_valid[Dim];
 
@@ -90,7 +90,6 @@ module irz_block_unit (
 
     always_comb begin
       operands.is_int = (dtype_i == TypeInt8);
-      operands.spmv   = prod_i.spmv;
       for (int unsigned j = 0; j < Dim; j++) begin
         operands.lane_en[j] = ~prod_i.spmv | (j == 0);
       end
@@ -110,18 +109,7 @@ module irz_block_unit (
       end
     end
 
-    // stage kk starts when the chain reaches its adder
-    irz_arith_delay #(
-        .T(stage32_t),
-        .Depth(kk * Fp32AddStages)
-    ) u_operand_delay (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .valid_i(issue32),
-        .data_i (operands),
-        .valid_o(stage32_valid[kk]),
-        .data_o (stage32_k[kk])
-    );
+    assign stage32_issue[kk] = operands;
   end
 
   // chain head for the 32-bit cascade
@@ -300,6 +288,7 @@ module irz_block_unit (
     end
   end
 
+  stage64_t stage64_issue[Dim];
   stage64_t stage64_k[Dim];
   logic stage64_valid[Dim];
 
@@ -319,17 +308,53 @@ module irz_block_unit (
       operands.scalar = spmv64 ? b64[kk*Elem64W+:Elem64W] : a64[(Dim*row64+kk)*Elem64W+:Elem64W];
     end
 
-    irz_arith_delay #(
-        .T(stage64_t),
-        .Depth(kk * Fp64AddStages)
-    ) u_operand_delay (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .valid_i(issue64),
-        .data_i (operands),
-        .valid_o(stage64_valid[kk]),
-        .data_o (stage64_k[kk])
-    );
+    assign stage64_issue[kk] = operands;
+  end
+
+  // operand delays, stage kk passes kk steps of one adder each so that it starts when the chain
+  // reaches its adder
+  for (genvar kk = 0; kk < Dim; kk++) begin : g_delay
+    stage32_t step32[kk+1];
+    stage64_t step64[kk+1];
+    logic step32_valid[kk+1];
+    logic step64_valid[kk+1];
+
+    assign step32[0] = stage32_issue[kk];
+    assign step32_valid[0] = issue32;
+    assign step64[0] = stage64_issue[kk];
+    assign step64_valid[0] = issue64;
+
+    for (genvar m = 0; m < kk; m++) begin : g_step
+      irz_block_stage_delay u_step (
+          .clk_i         (clk_i),
+          .rst_ni        (rst_ni),
+          .fp32_valid_i  (step32_valid[m]),
+          .fp32_int_i    (step32[m].is_int),
+          .fp32_skip_i   (step32[m].skip),
+          .fp32_lane_en_i(step32[m].lane_en),
+          .fp32_a_i      (step32[m].a),
+          .fp32_b_i      (step32[m].b),
+          .fp32_valid_o  (step32_valid[m+1]),
+          .fp32_int_o    (step32[m+1].is_int),
+          .fp32_skip_o   (step32[m+1].skip),
+          .fp32_lane_en_o(step32[m+1].lane_en),
+          .fp32_a_o      (step32[m+1].a),
+          .fp32_b_o      (step32[m+1].b),
+          .fp64_valid_i  (step64_valid[m]),
+          .fp64_skip_i   (step64[m].skip),
+          .fp64_vec_i    (step64[m].vec),
+          .fp64_scalar_i (step64[m].scalar),
+          .fp64_valid_o  (step64_valid[m+1]),
+          .fp64_skip_o   (step64[m+1].skip),
+          .fp64_vec_o    (step64[m+1].vec),
+          .fp64_scalar_o (step64[m+1].scalar)
+      );
+    end
+
+    assign stage32_k[kk] = step32[kk];
+    assign stage32_valid[kk] = step32_valid[kk];
+    assign stage64_k[kk] = step64[kk];
+    assign stage64_valid[kk] = step64_valid[kk];
   end
 
   // fp64 chain head, rows 1 to 3 of a block come from the held sum

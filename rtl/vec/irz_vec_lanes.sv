@@ -29,7 +29,6 @@ module irz_vec_lanes (
   localparam int unsigned Lanes64 = BeatBytes / 8;
   localparam int unsigned Lat32 = Fp32MulStages + Fp32AddStages;
   localparam int unsigned Lat64 = Fp64MulStages + Fp64AddStages;
-  localparam int unsigned IntTail = Lat32 - 2;
 
   logic                  fp64;
   logic                  int8;
@@ -178,50 +177,27 @@ module irz_vec_lanes (
   end
 
   // int8 lanes
-  // x is multiplied as unsigned, and alpha shifted left by 8 is subtracted when x is negative.
-  logic [23:0] int_low_q[Lanes32];
-  logic [15:0] int_high_q[Lanes32];
-  logic [31:0] int_sign_q[Lanes32];
-  logic [31:0] int_prod_q[Lanes32];
-  logic [31:0] int_sum_q[IntTail][Lanes32];
+  logic [31:0] int_sum[Lanes32];
+  logic [Lat32-1:0] int_pipe;
 
-  logic [7:0] int_x[Lanes32];
-  logic [Lat64-1:0] int_pipe;
+  assign int_pipe = int8 ? {beat_pipe_q[Lat32-2:0], beat_valid_i} : '0;
 
-  assign int_pipe = int8 ? {beat_pipe_q[Lat64-2:0], beat_valid_i} : '0;
-
-  always_comb begin
-    for (int i = 0; i < Lanes32; i++) begin
-      int_x[i] = x_i[128*sub_i+8*i+:8];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int i = 0; i < Lanes32; i++) begin
-      if (int_pipe[0]) begin
-        int_low_q[i]  <= alpha_i[15:0] * int_x[i];
-        int_high_q[i] <= 16'(alpha_i[31:16] * int_x[i]);
-        int_sign_q[i] <= int_x[i][7] ? {alpha_i[23:0], 8'd0} : 32'd0;
-      end
-      if (int_pipe[1]) begin
-        int_prod_q[i] <= 32'(int_low_q[i]) + {int_high_q[i], 16'd0} - int_sign_q[i];
-      end
-      if (int_pipe[2]) begin
-        int_sum_q[0][i] <= int_prod_q[i] + y_delay_q[1][32*i+:32];
-      end
-      for (int s = 1; s < IntTail; s++) begin
-        if (int_pipe[s+2]) begin
-          int_sum_q[s][i] <= int_sum_q[s-1][i];
-        end
-      end
-    end
+  for (genvar i = 0; i < Lanes32; i++) begin : gen_lane_int8
+    irz_vec_int8_lane u_lane (
+        .clk_i     (clk_i),
+        .stage_en_i(int_pipe),
+        .alpha_i   (alpha_i[31:0]),
+        .x_i       (x_i[128*sub_i+8*i+:8]),
+        .y_i       (y_delay_q[1][32*i+:32]),
+        .sum_o     (int_sum[i])
+    );
   end
 
   // results
   always_comb begin
     out_data_o = '0;
     for (int i = 0; i < Lanes32; i++) begin
-      out_data_o[32*i+:32] = int8 ? int_sum_q[IntTail-1][i] : result32[i];
+      out_data_o[32*i+:32] = int8 ? int_sum[i] : result32[i];
     end
     if (fp64) begin
       for (int i = 0; i < Lanes64; i++) begin
