@@ -225,7 +225,8 @@ PNR_UNITS := spmm_src wr_engine_port wr_engine \
              gemm_scan_win gemm_scan_req gemm_scan_tag gemm_scan_walk gemm_scan_idx \
              gemm_scan_bfetch_rowptr gemm_scan_bfetch_colidx gemm_scan_bfetch_fill \
              gemm_merge_load gemm_merge_out gemm_merge_walk gemm_merge_core meta_rowptr meta_colidx meta_fetch \
-             out_asm
+             out_asm \
+             mac_int8 fma_fp32 fma_fp64 vec_int8_lane vec_dot vec_unit block_stage_delay block_unit
 PNR_BLOCKS_wr_engine := wr_engine_port
 PNR_BLOCKS_spmv_unit := spmv_idx_buf spmv_unit_issue
 PNR_BLOCKS_cmd_proc := cmd_queue cmd_check
@@ -236,6 +237,8 @@ PNR_BLOCKS_spmv_gather := spmv_gather_bank spmv_gather_group
 PNR_BLOCKS_meta_fetch := gemm_scan_win gemm_scan_req gemm_scan_tag gemm_scan_walk gemm_scan_idx \
                          gemm_scan_bfetch_rowptr gemm_scan_bfetch_colidx gemm_scan_bfetch_fill \
                          gemm_merge_load gemm_merge_out gemm_merge_walk gemm_merge_core meta_rowptr meta_colidx
+PNR_BLOCKS_vec_unit := fma_fp32 fma_fp64 vec_dot vec_int8_lane
+PNR_BLOCKS_block_unit := fma_fp32 fma_fp64 mac_int8 block_stage_delay
 PNR_BLOCK_UNITS := $(sort $(foreach blocks,$(filter PNR_BLOCKS_%,$(.VARIABLES)),$($(blocks))))
 
 pnr_top = $(or $(PNR_TOP_$(1)),irz_$(1))

@@ -131,6 +131,11 @@ ascending order, and each step is one lane operation. The k-stage kk receives it
 kk x AddStages cycles after the product, when the running sum reaches its adder, so all four products
 of a block are formed in parallel and only the adders lie on the sum path.
 
+The operands of k-stage kk pass through kk instances of irz_block_stage_delay, each one step of
+AddStages cycles that carries the 32-bit and the FP64 operands of its stage together. The six steps of
+a unit are therefore the same module with the same ports, which lets the layout place them as one
+block (Build and check flow, Plan).
+
 A and B are raw memory blocks of 16 elements, row-major, with element 0 in the low bits (FP64 uses 1024
 bits, FP32 512, BF16 256 and INT8 128). BF16 elements are placed in the high half of a binary32 word.
 The sum block holds 16 accumulate-type elements from the low bits (FP64 16 x 64 bits, the others

@@ -1134,11 +1134,11 @@ those of its blocks, and include its flop FIFOs and RAM wrappers.
      - about 456,000 with the 20 read clients
      - above the limit: the clients differ by ``Client``
    * - ``irz_vec_unit``
-     - 608,503
+     - 585,544
      - ``vec_unit``
-     - ``fma_fp32`` (16, 10,096), ``fma_fp64`` (8, 34,889), ``vec_dot`` (10,777)
-     - about 76,000 with the lane group
-     - above the limit: the lane group's own logic is 64,512 cells
+     - ``fma_fp32`` (16, 12,126), ``fma_fp64`` (8, 38,047), ``vec_dot`` (10,778), ``vec_int8_lane`` (16, 3,409)
+     - 21,871 with the lane group
+     - blocks
    * - ``irz_accum``
      - 914,340
      - ``accum``
@@ -1152,25 +1152,36 @@ those of its blocks, and include its flop FIFOs and RAM wrappers.
      - over 190,000 with the four lane groups
      - above the limit: the lane groups differ by ``HasFp64``
    * - ``irz_block_unit`` (one of four)
-     - about 1,351,345
+     - 1,578,746
      - ``block_unit``
-     - ``fma_fp32`` (64), ``fma_fp64`` (16), ``mac_int8`` (64, 1,205), ``block_issue`` (5,739)
-     - about 64,100
-     - above the limit
+     - ``fma_fp32`` (64, 12,126), ``fma_fp64`` (16, 38,047), ``mac_int8`` (64, 1,646), ``block_stage_delay`` (6, 9,593)
+     - 31,178
+     - blocks
 
-Within the limit, the plan holds 36 runs of 783,925 cells in all, about 26 hours one after another
+Within the limit, the plan holds 44 runs of 912,573 cells in all, about 30 hours one after another
 on three cores: the SPMM source whole, and the write engine, the SpMV unit, the command processor,
-the SPMM gather, the A feed, the B cache, the gather cache and the metadata fetcher with their
-blocks. Three runs are above the limit and need about 16 GB each in detailed routing: the output
+the SPMM gather, the A feed, the B cache, the gather cache, the metadata fetcher, the vector unit and
+the block unit with their blocks. The FP lanes are laid out once and serve both the vector unit and
+the block unit. ``fma_fp64`` (38,047 cells) sits at the limit; laid out alone as a piece at 36,882
+cells it met every check in 39 minutes. Three runs are above the limit and need about 16 GB each in detailed routing: the output
 assembler, whose two packers differ by parameter, the data banks of the B cache (``bcache_data``)
 and the k-merge core (``gemm_merge_core``), whose only children are FIFOs and RAM wrappers. The B
 cache and the metadata fetcher wait for them.
 
 The other units keep more than the limit in their own run, because their repeated children differ by
-an index parameter (read engine, accumulator, scaling stage) or because the parent of a set of lanes
-holds much logic of its own (the lane group of the vector unit and each block unit). The converter's CSR side keeps its packers, which differ by parameter.
+an index parameter (read engine, accumulator, scaling stage). The converter's CSR side keeps its packers, which differ by parameter.
 These units need an RTL change before they can be laid out on this machine, and the SpMV path and the
 top's glue wait for them (doc/known_issues.rst).
+
+The block unit places its 144 lanes and its six operand delay steps (``irz_block_stage_delay``) as
+blocks. K-stage kk reaches its adder through kk steps, and each step carries the 32-bit and the FP64
+operands of its stage for one pass through the adder, so the six steps are one module. They hold
+57,558 of the 88,586 cells of the unit's own logic. The vector unit places its 24 FP lanes, the DOT
+feed and its 16 INT8 lanes (``irz_vec_int8_lane``) as blocks, and its lane group (``irz_vec_lanes``)
+is laid out in the unit's own run. The cells of these two runs come from the flow's synthesis run
+flat with the blocks as black boxes (``SYNTH_HIERARCHICAL=0`` and ``SYNTH_BLACKBOXES``), because
+hierarchical mapping needs an area for every black box, and they include one cell per block
+instance. A unit's cells in the table are those of its run and its blocks together.
 
 Port delays
 ~~~~~~~~~~~

@@ -13,9 +13,9 @@ Features not in this build
    * - Item
      - Reason
    * - ``make pnr``, ``make gate``
-     - Not complete. The layout plan in doc/flow.rst holds 36 runs within the limit at
+     - Not complete. The layout plan in doc/flow.rst holds 44 runs within the limit at
        ``IrzLayoutCfg`` and three above it. Two have been laid out and meet every check: the write
-       port (at its third attempt) and irz_spmm_src, whole. The others, about 26 hours on three
+       port (at its third attempt) and irz_spmm_src, whole. The others, about 30 hours on three
        cores one after another, have not been run to the end. The netlist of the top at ``IrzTestCfg`` (5,127,559
        cells without the block array, ``make gate``) passed the top-level test ``spmv_hand_fp32_4x4``
        in Verilator (``make gate-test``) and the reset check in Icarus (``make gate-reset``), before
@@ -36,11 +36,12 @@ Features not in this build
        The accumulator keeps its four units (about 115,000 cells with its own logic), because they
        differ by ``Unit``. The scaling stage keeps its four lane groups (over 190,000 cells), because
        they differ by ``HasFp64``. The converter keeps its CSR side with its packers, which differ by
-       ``InBytes`` and ``Region`` (about 154,000 cells). The lane group of the vector unit (64,512
-       cells without its lanes) and each block unit (about 64,100 without its lanes and issue stage)
-       are above the limit in their own logic. Each needs an RTL change, such as the index as an
-       input port or a split of the parent, before it can be laid out here. The SpMV path and the
-       top's glue take these units as blocks and wait for them.
+       ``InBytes`` and ``Region`` (about 154,000 cells). Each needs an RTL change, such as the index
+       as an input port or a split of the parent, before it can be laid out here. The block array
+       has no run of its own. Without its four block units it holds 427,898 cells, most of them in
+       the two group buffers (2 x 16 x 1,033 bits of flops) and the four 32-to-1 multiplexers that
+       read them, and its block units hold blocks of their own. The SpMV path and the top's glue take
+       these units as blocks and wait for them.
 
 Targets
 -------

@@ -8,7 +8,7 @@ one chain on lane 0 and presents the running sum as the late addend of the next 
 costs one pass through the adder (``Fp32AddStages`` or ``Fp64AddStages`` cycles). INT8 DOT uses a
 separate integer accumulator and takes one element per cycle.
 
-The unit is built from four modules:
+The unit is built from five modules:
 
 .. list-table::
    :header-rows: 1
@@ -24,6 +24,8 @@ The unit is built from four modules:
    * - ``irz_vec_lanes``
      - 16 ``irz_fma_fp32`` lanes, 8 ``irz_fma_fp64`` lanes, 16 INT8 lanes, the y delay line and the
        DOT running sum
+   * - ``irz_vec_int8_lane``
+     - one INT8 AXPY lane (16 instances)
 
 The file list is ``rtl/vec/irz_vec_unit.f``. It includes the FP lanes from ``rtl/arith``.
 

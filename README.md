@@ -205,10 +205,10 @@ from synthesis at that configuration (doc/flow.rst, Layout):
 | `irz_meta_fetch` | 337,032 | `gemm_scan_win` (5,385), `gemm_scan_req` (5,431), `gemm_scan_tag` (8,180), `gemm_scan_walk` (14,032), `gemm_scan_idx` (20,390), `gemm_scan_bfetch_rowptr` (26,574), `gemm_scan_bfetch_colidx` (22,807), `gemm_scan_bfetch_fill` (23,580), `gemm_merge_load` (5,210), `gemm_merge_out` (11,508), `gemm_merge_walk` (28,952), `gemm_merge_core` (52,289), `meta_rowptr` (2, 34,698), `meta_colidx` (21,548) | 21,843 | blocks, `gemm_merge_core` above the limit |
 | `irz_convert` | 425,867 | `convert_bcsr_lane` (4, 32,319), `convert_bcsr_rowptr` (37,581), `convert_bcsr_vpack` (58,478), `convert_bcsr_merge` (11,980), `meta_rowptr` (34,904) | about 154,000 | above the limit: the CSR side and its packers stay in the run |
 | `irz_rd_engine` | 521,779 | `rd_engine_port` (4, 16,466) | about 456,000 with the 20 read clients | above the limit: the clients differ by `Client` |
-| `irz_vec_unit` | 608,503 | `fma_fp32` (16, 10,096), `fma_fp64` (8, 34,889), `vec_dot` (10,777) | about 76,000 with the lane group | above the limit: the lane group's own logic is 64,512 cells |
+| `irz_vec_unit` | 585,544 | `fma_fp32` (16, 12,126), `fma_fp64` (8, 38,047), `vec_dot` (10,778), `vec_int8_lane` (16, 3,409) | 21,871 with the lane group | blocks |
 | `irz_accum` | 914,340 | `accum_ram` (32, `irz_ram_1r1w` of 8 x 512 bits in flops, 24,233), `accum_drain` (23,656) | about 115,000 with the four units | above the limit: the units differ by `Unit` |
 | `irz_scale` | 1,126,314 | `fma_fp32` (32), `fma_fp64` (8), `spmm_out_pack_row` (4, 29,097), `spmm_out_read_c_row` (4, 15,579), `spmv_ywrite` (32,101) | over 190,000 with the four lane groups | above the limit: the lane groups differ by `HasFp64` |
-| `irz_block_unit` (one of four) | about 1,351,345 | `fma_fp32` (64), `fma_fp64` (16), `mac_int8` (64, 1,205), `block_issue` (5,739) | about 64,100 | above the limit |
+| `irz_block_unit` (one of four) | 1,578,746 | `fma_fp32` (64, 12,126), `fma_fp64` (16, 38,047), `mac_int8` (64, 1,646), `block_stage_delay` (6, 9,593) | 31,178 | blocks |
 
 The units above the limit need more memory than the machine has, or an RTL change that gives their
 repeated children the same parameters (doc/known_issues.rst). syn/pnr_table.py reads the reports of
