@@ -1160,10 +1160,9 @@ those of its blocks, and include its flop FIFOs and RAM wrappers.
 
 Within the limit, the plan holds 44 runs of 912,573 cells in all, about 30 hours one after another
 on three cores: the SPMM source whole, and the write engine, the SpMV unit, the command processor,
-the SPMM gather, the A feed, the B cache, the gather cache, the metadata fetcher, the vector unit and
-the block unit with their blocks. The FP lanes are laid out once and serve both the vector unit and
-the block unit. ``fma_fp64`` (38,047 cells) sits at the limit; laid out alone as a piece at 36,882
-cells it met every check in 39 minutes. Three runs are above the limit and need about 16 GB each in detailed routing: the output
+the SPMM gather, the A feed, the B cache, the gather cache, the metadata fetcher, the vector unit
+and the block unit with their
+blocks. Three runs are above the limit and need about 16 GB each in detailed routing: the output
 assembler, whose two packers differ by parameter, the data banks of the B cache (``bcache_data``)
 and the k-merge core (``gemm_merge_core``), whose only children are FIFOs and RAM wrappers. The B
 cache and the metadata fetcher wait for them.
@@ -1181,7 +1180,9 @@ feed and its 16 INT8 lanes (``irz_vec_int8_lane``) as blocks, and its lane group
 is laid out in the unit's own run. The cells of these two runs come from the flow's synthesis run
 flat with the blocks as black boxes (``SYNTH_HIERARCHICAL=0`` and ``SYNTH_BLACKBOXES``), because
 hierarchical mapping needs an area for every black box, and they include one cell per block
-instance. A unit's cells in the table are those of its run and its blocks together.
+instance. A unit's cells in the table are those of its run and its blocks together. The FP lanes are
+laid out once and serve both units. ``fma_fp64`` (38,047 cells) sits at the limit. Laid out alone as
+a piece at 36,882 cells, it met every check in 39 minutes.
 
 Port delays
 ~~~~~~~~~~~
