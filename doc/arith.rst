@@ -219,7 +219,9 @@ Block array
 -----------
 
 irz_block_array contains four block units, the double-buffered group operand registers and one issue
-stage per unit. The opcode and type are latched from the boundary register at the registered start,
+stage per unit. The A blocks of the group registers are held in 16 column slices
+(irz_block_group_slice), each with 64 bits of every slot and a read multiplexer for each unit, while
+the row masks and row tags stay in the array. The opcode and type are latched from the boundary register at the registered start,
 and an SPMV command selects the SpMV ports. Every other command that multiplies blocks uses the group
 operand ports and the accumulator ports. The sticky flags are cleared at the registered start and
 collect the flags of in-range lanes of every unit. idle_o is high when no unit holds a product, no

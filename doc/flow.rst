@@ -546,8 +546,9 @@ module of the array once, from the bottom up, with ``syn/arith/config.mk``.
 The array level is the longest step. It holds the two group operand buffers (2 x 16 slots of 1,033
 bits, 33,056 flops) and, for each unit, a 32-to-1 read multiplexer of them, so the module maps to
 about 428,000 cells. Its synthesis takes about 22 minutes, 16 of them in ABC, and its timing about
-4 minutes of CPU time. The multiplexers belong to ``irz_block_array`` itself and not to the issue
-stages, so keeping ``irz_block_issue`` as a hierarchy would not map them once for the four units.
+4 minutes of CPU time. The multiplexers belong to the array and its group buffer slices and not to
+the issue stages, so keeping ``irz_block_issue`` as a hierarchy would not map them once for the four
+units.
 
 Each level reports its worst setup slack, cells and area. The area is that of the level's own
 logic. The cell count also holds one cell for each black-box instance (144 in the block unit, four
@@ -1127,6 +1128,12 @@ those of its blocks, and include its flop FIFOs and RAM wrappers.
      - ``convert_bcsr_lane`` (4, 32,319), ``convert_bcsr_rowptr`` (37,581), ``convert_bcsr_vpack`` (58,478), ``convert_bcsr_merge`` (11,980), ``meta_rowptr`` (34,904)
      - about 154,000
      - above the limit: the CSR side and its packers stay in the run
+   * - ``irz_block_array``, without its block units
+     - 450,652
+     - ``block_array``
+     - ``block_unit`` (4), ``block_issue`` (4, 10,722), ``block_group_slice`` (16, 23,871)
+     - 25,852
+     - waits for the block unit, which holds blocks of its own
    * - ``irz_rd_engine``
      - 521,779
      - ``rd_engine``
@@ -1183,6 +1190,14 @@ hierarchical mapping needs an area for every black box, and they include one cel
 instance. A unit's cells in the table are those of its run and its blocks together. The FP lanes are
 laid out once and serve both units. ``fma_fp64`` (38,047 cells) sits at the limit. Laid out alone as
 a piece at 36,882 cells, it met every check in 39 minutes.
+
+The block array keeps the A blocks of its two group buffers in 16 column slices
+(``irz_block_group_slice``), which hold 381,936 of its 450,652 cells and are all the same module.
+With the slices, its four issue stages and its four block units as blocks, its own run holds 25,852
+cells. That run is not in ``PNR_UNITS``, because its block units place blocks of their own and a
+parent grid reaches a block only on M7. A product is read from a slice and enters its block unit in
+the cycle that the issue stage picks the slot, so that path crosses an issue stage, a slice and a
+block unit.
 
 Port delays
 ~~~~~~~~~~~

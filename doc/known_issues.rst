@@ -37,10 +37,10 @@ Features not in this build
        differ by ``Unit``. The scaling stage keeps its four lane groups (over 190,000 cells), because
        they differ by ``HasFp64``. The converter keeps its CSR side with its packers, which differ by
        ``InBytes`` and ``Region`` (about 154,000 cells). Each needs an RTL change, such as the index
-       as an input port or a split of the parent, before it can be laid out here. The block array
-       has no run of its own. Without its four block units it holds 427,898 cells, most of them in
-       the two group buffers (2 x 16 x 1,033 bits of flops) and the four 32-to-1 multiplexers that
-       read them, and its block units hold blocks of their own. The SpMV path and the top's glue take
+       as an input port or a split of the parent, before it can be laid out here. The run of the
+       block array (25,852 cells, with its 16 group buffer slices, four issue stages and four block
+       units as blocks) waits for a power grid that reaches blocks which hold blocks of their own,
+       because each block unit places its lanes as blocks. The SpMV path and the top's glue take
        these units as blocks and wait for them.
 
 Targets

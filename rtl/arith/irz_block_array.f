@@ -6,4 +6,5 @@ rtl/arith/irz_mac_int8.sv
 rtl/arith/irz_block_stage_delay.sv
 rtl/arith/irz_block_unit.sv
 rtl/arith/irz_block_issue.sv
+rtl/arith/irz_block_group_slice.sv
 rtl/arith/irz_block_array.sv

@@ -39,6 +39,8 @@ module irz_block_array #(
   import irz_pkg::*;
 
   localparam int unsigned NumBufs = 2;
+  localparam int unsigned SliceW = 64;
+  localparam int unsigned NumSlices = RawBlockW / SliceW;
   localparam int unsigned CtxW = $bits(spmv_res_o[0].ctx);
 
   // reset stage and command boundary
@@ -81,8 +83,10 @@ module irz_block_array #(
     end
   end
 
-  // group operand buffers
-  logic [NumBufs-1:0][GroupSlots-1:0][RawBlockW-1:0] grp_a_q;
+  // group operand buffers, the A blocks in column slices
+  logic [Cfg.NumUnits-1:0] slot_buf;
+  logic [Cfg.NumUnits-1:0][GroupSlotW-1:0] slot;
+  logic [Cfg.NumUnits-1:0][RawBlockW-1:0] slot_a;
   logic [NumBufs-1:0][GroupSlots-1:0][3:0] grp_rmask_q;
   logic [NumBufs-1:0][GroupSlots-1:0][BlkRowTagW-1:0] grp_row_q;
   logic [NumBufs-1:0] grp_full_q;
@@ -94,9 +98,29 @@ module irz_block_array #(
 
   always_ff @(posedge clk_i) begin
     if (grp_fire) begin
-      grp_a_q[grp_i.group_buf][grp_i.slot] <= grp_i.a;
       grp_rmask_q[grp_i.group_buf][grp_i.slot] <= grp_i.rmask;
-      grp_row_q[grp_i.group_buf][grp_i.slot] <= grp_i.row;
+      grp_row_q[grp_i.group_buf][grp_i.slot]   <= grp_i.row;
+    end
+  end
+
+  for (genvar s = 0; s < NumSlices; s++) begin : g_slice
+    logic [Cfg.NumUnits-1:0][SliceW-1:0] read_data;
+
+    irz_block_group_slice #(
+        .Cfg(Cfg)
+    ) u_slice (
+        .clk_i       (clk_i),
+        .write_i     (grp_fire),
+        .write_buf_i (grp_i.group_buf),
+        .write_slot_i(grp_i.slot),
+        .write_data_i(grp_i.a[s*SliceW+:SliceW]),
+        .read_buf_i  (slot_buf),
+        .read_slot_i (slot),
+        .read_data_o (read_data)
+    );
+
+    for (genvar u = 0; u < Cfg.NumUnits; u++) begin : g_read
+      assign slot_a[u][s*SliceW+:SliceW] = read_data[u];
     end
   end
 
@@ -110,8 +134,6 @@ module irz_block_array #(
   logic [AccBlockW-1:0] unit_sum[Cfg.NumUnits];
 
   for (genvar u = 0; u < Cfg.NumUnits; u++) begin : g_unit
-    logic slot_buf;
-    logic [GroupSlotW-1:0] slot;
     logic [NumBufs-1:0] usable;
 
     // a unit that has released a buffer waits for its reload before issuing from it again
@@ -127,11 +149,11 @@ module irz_block_array #(
         .job_ready_o    (bjob_ready_o[u]),
         .job_i          (bjob_i[u]),
         .group_full_i   (usable),
-        .slot_buf_o     (slot_buf),
-        .slot_o         (slot),
-        .slot_a_i       (grp_a_q[slot_buf][slot]),
-        .slot_rmask_i   (grp_rmask_q[slot_buf][slot]),
-        .slot_row_i     (grp_row_q[slot_buf][slot]),
+        .slot_buf_o     (slot_buf[u]),
+        .slot_o         (slot[u]),
+        .slot_a_i       (slot_a[u]),
+        .slot_rmask_i   (grp_rmask_q[slot_buf[u]][slot[u]]),
+        .slot_row_i     (grp_row_q[slot_buf[u]][slot[u]]),
         .prod_valid_o   (issue_valid[u]),
         .prod_ready_i   (issue_fire[u]),
         .prod_o         (issue_prod[u]),

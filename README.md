@@ -204,6 +204,7 @@ from synthesis at that configuration (doc/flow.rst, Layout):
 | `irz_spmv_gather` | 265,664 | `spmv_gather_bank` (16, `irz_ram_sp` of 16 x 128 bits in flops, 11,755), `spmv_gather_group` (2, 19,095) | 39,389 | blocks |
 | `irz_meta_fetch` | 337,032 | `gemm_scan_win` (5,385), `gemm_scan_req` (5,431), `gemm_scan_tag` (8,180), `gemm_scan_walk` (14,032), `gemm_scan_idx` (20,390), `gemm_scan_bfetch_rowptr` (26,574), `gemm_scan_bfetch_colidx` (22,807), `gemm_scan_bfetch_fill` (23,580), `gemm_merge_load` (5,210), `gemm_merge_out` (11,508), `gemm_merge_walk` (28,952), `gemm_merge_core` (52,289), `meta_rowptr` (2, 34,698), `meta_colidx` (21,548) | 21,843 | blocks, `gemm_merge_core` above the limit |
 | `irz_convert` | 425,867 | `convert_bcsr_lane` (4, 32,319), `convert_bcsr_rowptr` (37,581), `convert_bcsr_vpack` (58,478), `convert_bcsr_merge` (11,980), `meta_rowptr` (34,904) | about 154,000 | above the limit: the CSR side and its packers stay in the run |
+| `irz_block_array`, without its block units | 450,652 | `block_unit` (4), `block_issue` (4, 10,722), `block_group_slice` (16, 23,871) | 25,852 | waits for the block unit, which holds blocks of its own |
 | `irz_rd_engine` | 521,779 | `rd_engine_port` (4, 16,466) | about 456,000 with the 20 read clients | above the limit: the clients differ by `Client` |
 | `irz_vec_unit` | 585,544 | `fma_fp32` (16, 12,126), `fma_fp64` (8, 38,047), `vec_dot` (10,778), `vec_int8_lane` (16, 3,409) | 21,871 with the lane group | blocks |
 | `irz_accum` | 914,340 | `accum_ram` (32, `irz_ram_1r1w` of 8 x 512 bits in flops, 24,233), `accum_drain` (23,656) | about 115,000 with the four units | above the limit: the units differ by `Unit` |
