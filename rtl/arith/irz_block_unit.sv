@@ -311,8 +311,7 @@ module irz_block_unit (
     assign stage64_issue[kk] = operands;
   end
 
-  // operand delays, stage kk passes kk steps of one adder each so that it starts when the chain
-  // reaches its adder
+  // operand delays, one adder pass per step
   for (genvar kk = 0; kk < Dim; kk++) begin : g_delay
     stage32_t step32[kk+1];
     stage64_t step64[kk+1];
