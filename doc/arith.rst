@@ -419,8 +419,8 @@ netlists are timed with OpenSTA without placement or wire parasitics.
      - 161
      - +1,911.0
    * - irz_block_unit, lanes as models
-     - 164,492 with its lanes
-     - +407.5
+     - 164,566 with its lanes
+     - +498.8
 
 The worst path of the block unit runs from the ``prod_i`` input through the FP64 operand select to a
 lane's ``b_i``. The lane-to-lane cascade has +1,194.8 ps (FP32) and +1,262.5 ps (FP64) of slack, the

@@ -545,10 +545,9 @@ module of the array once, from the bottom up, with ``syn/arith/config.mk``.
 
 The array level is the longest step. It holds the two group operand buffers (2 x 16 slots of 1,033
 bits, 33,056 flops) and, for each unit, a 32-to-1 read multiplexer of them, so the module maps to
-about 428,000 cells. Its synthesis takes about 22 minutes, 16 of them in ABC, and its timing about
-4 minutes of CPU time. The multiplexers belong to the array and its group buffer slices and not to
-the issue stages, so keeping ``irz_block_issue`` as a hierarchy would not map them once for the four
-units.
+about 458,000 cells. Its synthesis took 10 minutes and 8.3 GB in the last run. The multiplexers
+belong to the array and its group buffer slices and not to the issue stages, so keeping
+``irz_block_issue`` as a hierarchy would not map them once for the four units.
 
 Each level reports its worst setup slack, cells and area. The area is that of the level's own
 logic. The cell count also holds one cell for each black-box instance (144 in the block unit, four
@@ -668,14 +667,14 @@ macros included.
      - +1,911.0
    * - irz_block_unit, without its 144 lanes
      - ``make synth TOP=irz_block_array``
-     - 69,857
-     - 10,777
-     - +407.5
+     - 70,119
+     - 10,850
+     - +498.8
    * - irz_block_array, without its four block units
      - ``make synth TOP=irz_block_array``
-     - 427,898
-     - 49,260
-     - +565.8
+     - 458,203
+     - 52,927
+     - +557.6
 
 The write engine was mapped flat with the speed script, before the settings above were adopted, and
 the lanes and the block unit are mapped that way by ``syn/arith/config.mk``. The output assembler
@@ -698,10 +697,10 @@ a net is not buffered before placement.
 
 In the block unit the worst path runs from the ``prod_i`` input through the FP64 operand selection
 to a lane's ``b_i``. Between lanes the worst cascade path has +1,194.8 ps (FP32) and +1,262.5 ps
-(FP64), and the worst path to ``res_o`` has +1,834.8 ps. A whole block unit holds about 1,351,000
-cells and 164,500 um2. At the array level the worst path runs from the pending members of an issue
+(FP64), and the worst path to ``res_o`` has +1,834.8 ps. A whole block unit holds about 1,351,600
+cells and 164,570 um2. At the array level the worst path runs from the pending members of an issue
 stage (``members_q``) through the choice of the next slot and the group buffer read multiplexer to
-``prod_i`` of the unit, whose model requires that input 1,518.8 ps before the clock edge.
+``prod_i`` of the unit, whose model requires that input 1,516.4 ps before the clock edge.
 
 In the gather cache of the SpMV path the worst path runs from a read response valid through the
 read arbitration to ``rd_grant_o``. Each of its eight groups keeps a registered copy of the directory
@@ -711,7 +710,7 @@ the fill bank write enable into the read arbitration, which now takes the fill f
 valids alone.
 
 The units above, with four SpMV units, four block units and the array level, sum to about
-11,455,000 cells and 1,833,000 um2. The SpMV path is taken by its modules, and its own logic (two
+11,486,000 cells and 1,837,000 um2. The SpMV path is taken by its modules, and its own logic (two
 round-robin arbiters and the connections) has no run of its own.
 
 Timing of the whole top

@@ -172,12 +172,12 @@ and area:
 | irz_spmm_src | 28,535 | 5,876 | +1,369.9 | `make synth TOP=irz_spmm_src` |
 | irz_spmm_gather | 103,227 | 13,376 | +1,296.4 | `make synth TOP=irz_spmm_gather` |
 | irz_vec_unit | 617,548 | 72,683 | +1,156.2 | `make synth TOP=irz_vec_unit` |
-| irz_block_unit, lanes as timing models | about 1,351,345 with its lanes | 164,492 with its lanes | +407.5 | `make synth TOP=irz_block_array` |
+| irz_block_unit, lanes as timing models | about 1,351,607 with its lanes | 164,566 with its lanes | +498.8 | `make synth TOP=irz_block_array` |
 | irz_fma_fp32, irz_fma_fp64, irz_mac_int8 | 10,096, 34,889, 1,205 | 1,185, 4,224, 161 | +1,382.6, +1,230.0, +1,911.0 | `make synth TOP=irz_block_array` |
-| irz_block_array, without its four block units | 427,898 | 49,260 | +565.8 | `make synth TOP=irz_block_array` |
+| irz_block_array, without its four block units | 458,203 | 52,927 | +557.6 | `make synth TOP=irz_block_array` |
 
 The units above, with four SpMV units, four block units and the array level, sum to about
-11,455,000 cells and 1,833,000 um2. The SpMV path (`irz_spmv_path`) is taken by its modules: four
+11,486,000 cells and 1,837,000 um2. The SpMV path (`irz_spmv_path`) is taken by its modules: four
 SpMV units, the gather cache, the dispatch and irz_scale. Its own logic, two round-robin arbiters
 and the connections between them, has no run of its own.
 
