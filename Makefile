@@ -226,8 +226,9 @@ PNR_UNITS := spmm_src out_value_queue out_asm wr_engine_port wr_engine \
              gemm_scan_bfetch_rowptr gemm_scan_bfetch_colidx gemm_scan_bfetch_fill \
              gemm_merge_load gemm_merge_out gemm_merge_walk gemm_merge_emit gemm_merge_rows \
              meta_rowptr meta_colidx meta_fetch \
+             mac_int8 fma_fp32 fma_fp64 vec_int8_lane vec_dot vec_unit block_stage_delay block_unit \
              accum_ram accum_unit accum_drain accum \
-             fma_fp32 fma_fp64 scale_int8 spmm_out_pack_row spmm_out_read_c_row spmm_out_read_c_walk \
+             scale_int8 spmm_out_pack_row spmm_out_read_c_row spmm_out_read_c_walk \
              spmv_scale spmv_ywrite scale
 PNR_BLOCKS_out_asm := out_value_queue
 PNR_BLOCKS_wr_engine := wr_engine_port
@@ -244,6 +245,8 @@ PNR_BLOCKS_meta_fetch := gemm_scan_win gemm_scan_req gemm_scan_tag gemm_scan_wal
 PNR_BLOCKS_accum := accum_ram accum_unit accum_drain
 PNR_BLOCKS_scale := fma_fp32 fma_fp64 scale_int8 spmm_out_pack_row spmm_out_read_c_row spmm_out_read_c_walk \
                     spmv_scale spmv_ywrite
+PNR_BLOCKS_vec_unit := fma_fp32 fma_fp64 vec_dot vec_int8_lane
+PNR_BLOCKS_block_unit := fma_fp32 fma_fp64 mac_int8 block_stage_delay
 PNR_BLOCK_UNITS := $(sort $(foreach blocks,$(filter PNR_BLOCKS_%,$(.VARIABLES)),$($(blocks))))
 
 pnr_top = $(or $(PNR_TOP_$(1)),irz_$(1))
@@ -295,6 +298,7 @@ PNR_FLOW_accum_unit := $(PNR_PINS) CORE_UTILIZATION=25
 # hold at BC on the read address of a register file macro of the row queues needs the margin that
 # the earlier layout of this stage took
 PNR_FLOW_spmv_scale := HOLD_SLACK_MARGIN=5
+PNR_FLOW_block_stage_delay := $(PNR_PINS)
 
 pnr:
 	@[ -n "$(FLOW_HOME)" ] || { echo "FLOW_HOME is not set"; exit 1; }

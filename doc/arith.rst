@@ -131,6 +131,11 @@ ascending order, and each step is one lane operation. The k-stage kk receives it
 kk x AddStages cycles after the product, when the running sum reaches its adder, so all four products
 of a block are formed in parallel and only the adders lie on the sum path.
 
+The operands of k-stage kk pass through kk instances of irz_block_stage_delay, each one step of
+AddStages cycles that carries the 32-bit and the FP64 operands of its stage together. The six steps of
+a unit are therefore the same module with the same ports, which lets the layout place them as one
+block (Build and check flow, Plan).
+
 A and B are raw memory blocks of 16 elements, row-major, with element 0 in the low bits (FP64 uses 1024
 bits, FP32 512, BF16 256 and INT8 128). BF16 elements are placed in the high half of a binary32 word.
 The sum block holds 16 accumulate-type elements from the low bits (FP64 16 x 64 bits, the others
@@ -214,7 +219,9 @@ Block array
 -----------
 
 irz_block_array contains four block units, the double-buffered group operand registers and one issue
-stage per unit. The opcode and type are latched from the boundary register at the registered start,
+stage per unit. The A blocks of the group registers are held in 16 column slices
+(irz_block_group_slice), each with 64 bits of every slot and a read multiplexer for each unit, while
+the row masks and row tags stay in the array. The opcode and type are latched from the boundary register at the registered start,
 and an SPMV command selects the SpMV ports. Every other command that multiplies blocks uses the group
 operand ports and the accumulator ports. The sticky flags are cleared at the registered start and
 collect the flags of in-range lanes of every unit. idle_o is high when no unit holds a product, no
@@ -412,8 +419,8 @@ netlists are timed with OpenSTA without placement or wire parasitics.
      - 161
      - +1,911.0
    * - irz_block_unit, lanes as models
-     - 164,492 with its lanes
-     - +407.5
+     - 164,566 with its lanes
+     - +498.8
 
 The worst path of the block unit runs from the ``prod_i`` input through the FP64 operand select to a
 lane's ``b_i``. The lane-to-lane cascade has +1,194.8 ps (FP32) and +1,262.5 ps (FP64) of slack, the

@@ -545,9 +545,9 @@ module of the array once, from the bottom up, with ``syn/arith/config.mk``.
 
 The array level is the longest step. It holds the two group operand buffers (2 x 16 slots of 1,033
 bits, 33,056 flops) and, for each unit, a 32-to-1 read multiplexer of them, so the module maps to
-about 428,000 cells. Its synthesis takes about 22 minutes, 16 of them in ABC, and its timing about
-4 minutes of CPU time. The multiplexers belong to ``irz_block_array`` itself and not to the issue
-stages, so keeping ``irz_block_issue`` as a hierarchy would not map them once for the four units.
+about 458,000 cells. Its synthesis took 10 minutes and 8.3 GB in the last run. The multiplexers
+belong to the array and its group buffer slices and not to the issue stages, so keeping
+``irz_block_issue`` as a hierarchy would not map them once for the four units.
 
 Each level reports its worst setup slack, cells and area. The area is that of the level's own
 logic. The cell count also holds one cell for each black-box instance (144 in the block unit, four
@@ -667,14 +667,14 @@ macros included.
      - +1,911.0
    * - irz_block_unit, without its 144 lanes
      - ``make synth TOP=irz_block_array``
-     - 69,857
-     - 10,777
-     - +407.5
+     - 70,119
+     - 10,850
+     - +498.8
    * - irz_block_array, without its four block units
      - ``make synth TOP=irz_block_array``
-     - 427,898
-     - 49,260
-     - +565.8
+     - 458,203
+     - 52,927
+     - +557.6
 
 The write engine was mapped flat with the speed script, before the settings above were adopted, and
 the lanes and the block unit are mapped that way by ``syn/arith/config.mk``. The output assembler
@@ -697,10 +697,10 @@ a net is not buffered before placement.
 
 In the block unit the worst path runs from the ``prod_i`` input through the FP64 operand selection
 to a lane's ``b_i``. Between lanes the worst cascade path has +1,194.8 ps (FP32) and +1,262.5 ps
-(FP64), and the worst path to ``res_o`` has +1,834.8 ps. A whole block unit holds about 1,351,000
-cells and 164,500 um2. At the array level the worst path runs from the pending members of an issue
+(FP64), and the worst path to ``res_o`` has +1,834.8 ps. A whole block unit holds about 1,351,600
+cells and 164,570 um2. At the array level the worst path runs from the pending members of an issue
 stage (``members_q``) through the choice of the next slot and the group buffer read multiplexer to
-``prod_i`` of the unit, whose model requires that input 1,518.8 ps before the clock edge.
+``prod_i`` of the unit, whose model requires that input 1,516.4 ps before the clock edge.
 
 In the gather cache of the SpMV path the worst path runs from a read response valid through the
 read arbitration to ``rd_grant_o``. Each of its eight groups keeps a registered copy of the directory
@@ -710,7 +710,7 @@ the fill bank write enable into the read arbitration, which now takes the fill f
 valids alone.
 
 The units above, with four SpMV units, four block units and the array level, sum to about
-11,467,000 cells and 1,835,000 um2. The SpMV path is taken by its modules, and its own logic (two
+11,498,000 cells and 1,839,000 um2. The SpMV path is taken by its modules, and its own logic (two
 round-robin arbiters and the connections) has no run of its own.
 
 Timing of the whole top
@@ -1132,6 +1132,12 @@ those of its blocks, and include its flop FIFOs and RAM wrappers.
      - ``convert_bcsr_lane`` (4, 32,319), ``convert_bcsr_rowptr`` (37,581), ``convert_bcsr_vpack`` (58,478), ``convert_bcsr_merge`` (11,980), ``meta_rowptr`` (34,904)
      - about 154,000
      - above the limit: the CSR side and its packers stay in the run
+   * - ``irz_block_array``, without its block units
+     - 450,652
+     - ``block_array``
+     - ``block_unit`` (4), ``block_issue`` (4, 10,722), ``block_group_slice`` (16, 23,871)
+     - 25,852
+     - waits for the block unit, which holds blocks of its own
    * - ``irz_rd_engine``
      - 521,779
      - ``rd_engine``
@@ -1139,11 +1145,11 @@ those of its blocks, and include its flop FIFOs and RAM wrappers.
      - about 456,000 with the 20 read clients
      - above the limit: the clients differ by ``Client``
    * - ``irz_vec_unit``
-     - 608,503
+     - 585,544
      - ``vec_unit``
-     - ``fma_fp32`` (16, 10,096), ``fma_fp64`` (8, 34,889), ``vec_dot`` (10,777)
-     - about 76,000 with the lane group
-     - above the limit: the lane group's own logic is 64,512 cells
+     - ``fma_fp32`` (16, 12,126), ``fma_fp64`` (8, 38,047), ``vec_dot`` (10,778), ``vec_int8_lane`` (16, 3,409)
+     - 21,871 with the lane group
+     - blocks
    * - ``irz_accum``
      - 920,916
      - ``accum``
@@ -1157,15 +1163,16 @@ those of its blocks, and include its flop FIFOs and RAM wrappers.
      - 33,843
      - blocks
    * - ``irz_block_unit`` (one of four)
-     - about 1,351,345
+     - 1,578,746
      - ``block_unit``
-     - ``fma_fp32`` (64), ``fma_fp64`` (16), ``mac_int8`` (64, 1,205), ``block_issue`` (5,739)
-     - about 64,100
-     - above the limit
+     - ``fma_fp32`` (64, 12,126), ``fma_fp64`` (16, 38,047), ``mac_int8`` (64, 1,646), ``block_stage_delay`` (6, 9,593)
+     - 31,178
+     - blocks
 
-Within the limit, the plan holds 53 runs: the SPMM source whole, and the output assembler, the write
-engine, the SpMV unit, the command processor, the SPMM gather, the A feed, the B cache, the gather
-cache, the metadata fetcher, the accumulator and the scaling stage with their blocks. The scaling
+Within the limit, the plan holds about 60 runs: the SPMM source whole, and the output assembler, the
+write engine, the SpMV unit, the command processor, the SPMM gather, the A feed, the B cache, the
+gather cache, the metadata fetcher, the vector unit, the block unit, the accumulator and the scaling
+stage with their blocks. The scaling
 stage has no ``Cfg``, so its blocks were synthesized alone and its own run with the blocks as black
 boxes (``SYNTH_BLACKBOXES``), and its total is their sum.
 
@@ -1182,9 +1189,8 @@ output queue (``irz_gemm_merge_emit``), which the metadata fetcher places as blo
 window sequencing left in the core go to the metadata fetcher's own run.
 
 The other units keep more than the limit in their own run, because their repeated children differ by
-an index parameter (read engine) or because the parent of a set of lanes holds much logic of its own
-(the lane group of the vector unit and each block unit). The converter's CSR side keeps its packers,
-which differ by parameter. These units need an RTL change before they can be laid out on this
+an index parameter (read engine). The converter's CSR side keeps its packers, which differ by
+parameter. These units need an RTL change before they can be laid out on this
 machine, and the SpMV path and the top's glue wait for them (doc/known_issues.rst).
 
 Parent runs of the SpMV path and the top
@@ -1243,6 +1249,26 @@ die of 1,770 um square with ``syn/pdn_parent.tcl``. Floorplan, tap cells (228,97
 took 3 min 33 s and 1.56 GB at most, 2 min 28 s and all of that memory in the power grid. A die of
 the top's size holds ten times that area, and the power grid would need about 16 GB scaled by area,
 less where blocks cover the rows. Placement and routing were not tried on such a die.
+
+The block unit places its 144 lanes and its six operand delay steps (``irz_block_stage_delay``) as
+blocks. K-stage kk reaches its adder through kk steps, and each step carries the 32-bit and the FP64
+operands of its stage for one pass through the adder, so the six steps are one module. They hold
+57,558 of the 88,586 cells of the unit's own logic. The vector unit places its 24 FP lanes, the DOT
+feed and its 16 INT8 lanes (``irz_vec_int8_lane``) as blocks, and its lane group (``irz_vec_lanes``)
+is laid out in the unit's own run. The cells of these two runs come from the flow's synthesis run
+flat with the blocks as black boxes (``SYNTH_HIERARCHICAL=0`` and ``SYNTH_BLACKBOXES``), because
+hierarchical mapping needs an area for every black box, and they include one cell per block
+instance. A unit's cells in the table are those of its run and its blocks together. The FP lanes are
+laid out once and serve both units. ``fma_fp64`` (38,047 cells) sits at the limit. Laid out alone as
+a piece at 36,882 cells, it met every check in 39 minutes.
+
+The block array keeps the A blocks of its two group buffers in 16 column slices
+(``irz_block_group_slice``), which hold 381,936 of its 450,652 cells and are all the same module.
+With the slices, its four issue stages and its four block units as blocks, its own run holds 25,852
+cells. That run is not in ``PNR_UNITS``, because its block units place blocks of their own and a
+parent grid reaches a block only on M7. A product is read from a slice and enters its block unit in
+the cycle that the issue stage picks the slot, so that path crosses an issue stage, a slice and a
+block unit.
 
 Port delays
 ~~~~~~~~~~~

@@ -172,12 +172,12 @@ and area:
 | irz_spmm_src | 28,535 | 5,876 | +1,369.9 | `make synth TOP=irz_spmm_src` |
 | irz_spmm_gather | 103,227 | 13,376 | +1,296.4 | `make synth TOP=irz_spmm_gather` |
 | irz_vec_unit | 617,548 | 72,683 | +1,156.2 | `make synth TOP=irz_vec_unit` |
-| irz_block_unit, lanes as timing models | about 1,351,345 with its lanes | 164,492 with its lanes | +407.5 | `make synth TOP=irz_block_array` |
+| irz_block_unit, lanes as timing models | about 1,351,607 with its lanes | 164,566 with its lanes | +498.8 | `make synth TOP=irz_block_array` |
 | irz_fma_fp32, irz_fma_fp64, irz_mac_int8 | 10,096, 34,889, 1,205 | 1,185, 4,224, 161 | +1,382.6, +1,230.0, +1,911.0 | `make synth TOP=irz_block_array` |
-| irz_block_array, without its four block units | 427,898 | 49,260 | +565.8 | `make synth TOP=irz_block_array` |
+| irz_block_array, without its four block units | 458,203 | 52,927 | +557.6 | `make synth TOP=irz_block_array` |
 
 The units above, with four SpMV units, four block units and the array level, sum to about
-11,467,000 cells and 1,835,000 um2. The SpMV path (`irz_spmv_path`) is taken by its modules: four
+11,498,000 cells and 1,839,000 um2. The SpMV path (`irz_spmv_path`) is taken by its modules: four
 SpMV units, the gather cache, the dispatch and irz_scale. Its own logic, two round-robin arbiters
 and the connections between them, has no run of its own.
 
@@ -204,11 +204,12 @@ from synthesis at that configuration (doc/flow.rst, Layout):
 | `irz_spmv_gather` | 265,664 | `spmv_gather_bank` (16, `irz_ram_sp` of 16 x 128 bits in flops, 11,755), `spmv_gather_group` (2, 19,095) | 39,389 | blocks |
 | `irz_meta_fetch` | 337,200 | `gemm_scan_win` (5,385), `gemm_scan_req` (5,431), `gemm_scan_tag` (8,180), `gemm_scan_walk` (14,032), `gemm_scan_idx` (20,390), `gemm_scan_bfetch_rowptr` (26,574), `gemm_scan_bfetch_colidx` (22,807), `gemm_scan_bfetch_fill` (23,580), `gemm_merge_load` (5,210), `gemm_merge_out` (11,508), `gemm_merge_walk` (28,952), `gemm_merge_rows` (33,088), `gemm_merge_emit` (18,854), `meta_rowptr` (2, 34,698), `meta_colidx` (21,548) | 21,878 | blocks |
 | `irz_convert` | 425,867 | `convert_bcsr_lane` (4, 32,319), `convert_bcsr_rowptr` (37,581), `convert_bcsr_vpack` (58,478), `convert_bcsr_merge` (11,980), `meta_rowptr` (34,904) | about 154,000 | above the limit: the CSR side and its packers stay in the run |
+| `irz_block_array`, without its block units | 450,652 | `block_unit` (4), `block_issue` (4, 10,722), `block_group_slice` (16, 23,871) | 25,852 | waits for the block unit, which holds blocks of its own |
 | `irz_rd_engine` | 521,779 | `rd_engine_port` (4, 16,466) | about 456,000 with the 20 read clients | above the limit: the clients differ by `Client` |
-| `irz_vec_unit` | 608,503 | `fma_fp32` (16, 10,096), `fma_fp64` (8, 34,889), `vec_dot` (10,777) | about 76,000 with the lane group | above the limit: the lane group's own logic is 64,512 cells |
+| `irz_vec_unit` | 585,544 | `fma_fp32` (16, 12,126), `fma_fp64` (8, 38,047), `vec_dot` (10,778), `vec_int8_lane` (16, 3,409) | 21,871 with the lane group | blocks |
 | `irz_accum` | 920,916 | `accum_ram` (32, `irz_ram_1r1w` of 8 x 512 bits in flops, 24,233), `accum_unit` (4, 25,087), `accum_drain` (23,477) | 22,146 | blocks |
 | `irz_scale` | about 1,104,000 | `fma_fp32` (32, 12,126), `fma_fp64` (8, 38,047), `scale_int8` (16, 9,214), `spmm_out_pack_row` (4, 29,097), `spmm_out_read_c_row` (4, 15,579), `spmm_out_read_c_walk` (10,191), `spmv_scale` (9,860), `spmv_ywrite` (31,754) | 33,843 | blocks |
-| `irz_block_unit` (one of four) | about 1,351,345 | `fma_fp32` (64), `fma_fp64` (16), `mac_int8` (64, 1,205), `block_issue` (5,739) | about 64,100 | above the limit |
+| `irz_block_unit` (one of four) | 1,578,746 | `fma_fp32` (64, 12,126), `fma_fp64` (16, 38,047), `mac_int8` (64, 1,646), `block_stage_delay` (6, 9,593) | 31,178 | blocks |
 
 The units above the limit need an RTL change that gives their repeated children the same parameters
 or divides their own logic (doc/known_issues.rst). syn/pnr_table.py reads the reports of
