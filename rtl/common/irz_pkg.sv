@@ -436,6 +436,27 @@ package irz_pkg;
     return (q == 0) ? 1 : q;
   endfunction
 
+  // order fifo entries of a client, one per id it may hold on any port, and at least the four of
+  // the smallest irz_fifo_ram
+  function automatic int unsigned rd_order_depth(irz_cfg_t cfg, int unsigned client);
+    int unsigned depth;
+    depth = cfg.NumRdPorts * rd_quota(cfg, client);
+    return (depth < 4) ? 4 : depth;
+  endfunction
+
+  // every client is built with the deepest order fifo and limited to its own depth by an input, so
+  // that all 20 clients are one module with one set of parameters
+  function automatic int unsigned rd_order_depth_max(irz_cfg_t cfg);
+    int unsigned depth;
+    depth = 0;
+    for (int unsigned c = 0; c < NumRdClients; c++) begin
+      if (rd_order_depth(cfg, c) > depth) begin
+        depth = rd_order_depth(cfg, c);
+      end
+    end
+    return depth;
+  endfunction
+
   // reorder slots per port at 128 slots. a client always finds its reserve free and may draw past
   // it from the shared rest up to its cap. reserves are dropped where the slots cannot hold two per
   // client, as at IrzTestCfg.

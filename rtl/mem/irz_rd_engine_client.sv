@@ -1,46 +1,45 @@
 module irz_rd_engine_client #(
     parameter irz_pkg::irz_cfg_t Cfg = irz_pkg::IrzDefaultCfg,
-    parameter int unsigned Client = 0,
     parameter int unsigned OutDepth = 3,
     localparam int unsigned NumPorts = Cfg.NumRdPorts,
     localparam int unsigned PortW = $clog2(Cfg.NumRdPorts),
     localparam int unsigned NumSlots = Cfg.RdIds,
     localparam int unsigned SlotW = $clog2(Cfg.RdIds),
     localparam int unsigned NumBanks = irz_pkg::MaxBurstBeats,
-    localparam int unsigned BeatW = $clog2(irz_pkg::MaxBurstBeats)
+    localparam int unsigned BeatW = $clog2(irz_pkg::MaxBurstBeats),
+    localparam int unsigned OrderDepth = irz_pkg::rd_order_depth_max(Cfg),
+    localparam int unsigned OrderCountW = $clog2(OrderDepth + 1)
 ) (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  logic                                active_i,
-    input  logic                                kill_i,
-    output logic                                busy_o,
-    input  logic                                req_valid_i,
-    output logic                                req_ready_o,
-    input  irz_pkg::irz_rd_req_t                req_i,
-    output logic                                rsp_valid_o,
-    input  logic                                rsp_ready_i,
-    output irz_pkg::irz_rd_rsp_t                rsp_o,
-    output logic                                issue_valid_o,
-    output logic                 [   PortW-1:0] issue_port_o,
-    output irz_pkg::irz_rd_req_t                issue_req_o,
-    input  logic                                issue_grant_i,
-    input  logic                 [   SlotW-1:0] issue_slot_i,
-    output logic                                fetch_valid_o,
-    output logic                 [   PortW-1:0] fetch_port_o,
-    output logic                 [   BeatW-1:0] fetch_beat_o,
-    output logic                 [   SlotW-1:0] fetch_slot_o,
-    output logic                                fetch_last_o,
-    input  logic                                fetch_grant_i,
-    input  logic                 [NumSlots-1:0] done_i       [NumPorts],
-    input  logic                 [NumSlots-1:0] fail_i       [NumPorts],
-    input  irz_pkg::axi_data_t                  bank_rdata_i [NumPorts][NumBanks]
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  logic                                   active_i,
+    input  logic                                   kill_i,
+    input  logic                 [OrderCountW-1:0] order_depth_i,
+    output logic                                   busy_o,
+    input  logic                                   req_valid_i,
+    output logic                                   req_ready_o,
+    input  irz_pkg::irz_rd_req_t                   req_i,
+    output logic                                   rsp_valid_o,
+    input  logic                                   rsp_ready_i,
+    output irz_pkg::irz_rd_rsp_t                   rsp_o,
+    output logic                                   issue_valid_o,
+    output logic                 [      PortW-1:0] issue_port_o,
+    output irz_pkg::irz_rd_req_t                   issue_req_o,
+    input  logic                                   issue_grant_i,
+    input  logic                 [      SlotW-1:0] issue_slot_i,
+    output logic                                   fetch_valid_o,
+    output logic                 [      PortW-1:0] fetch_port_o,
+    output logic                 [      BeatW-1:0] fetch_beat_o,
+    output logic                 [      SlotW-1:0] fetch_slot_o,
+    output logic                                   fetch_last_o,
+    input  logic                                   fetch_grant_i,
+    input  logic                 [   NumSlots-1:0] done_i       [NumPorts],
+    input  logic                 [   NumSlots-1:0] fail_i       [NumPorts],
+    input  irz_pkg::axi_data_t                     bank_rdata_i [NumPorts][NumBanks]
 );
 
   localparam int unsigned PortLsb = $clog2(irz_pkg::GranuleBytes);
-  localparam int unsigned OrderDepthRaw = NumPorts * irz_pkg::rd_quota(Cfg, Client);
-  localparam int unsigned OrderDepth = (OrderDepthRaw < 4) ? 4 : OrderDepthRaw;
   localparam int unsigned CreditW = $clog2(OutDepth + 1);
-  localparam int unsigned OrderCountW = $clog2(OrderDepth + 1);
 
   typedef struct packed {
     logic [PortW-1:0] port;
@@ -57,6 +56,7 @@ module irz_rd_engine_client #(
 
   // order queue
   logic                                   order_in_ready;
+  logic                                   order_room;
   order_t                                 order_in;
   logic                                   order_out_valid;
   order_t                                 order_out;
@@ -103,14 +103,17 @@ module irz_rd_engine_client #(
       .count_o    (req_count)
   );
 
-  assign issue_valid_o = head_valid && order_in_ready && !kill_i;
-  assign issue_port_o  = head.addr[PortLsb+:PortW];
-  assign issue_req_o   = head;
+  // the order fifo takes no more entries than the client's own depth
+  assign order_room = order_in_ready && (order_count < order_depth_i);
+
+  assign issue_valid_o = head_valid && order_room && !kill_i;
+  assign issue_port_o = head.addr[PortLsb+:PortW];
+  assign issue_req_o = head;
 
   // order of issue
   assign order_in.port = issue_port_o;
   assign order_in.slot = issue_slot_i;
-  assign order_in.len  = head.len;
+  assign order_in.len = head.len;
 
   irz_fifo_ram #(
       .T    (order_t),
@@ -274,9 +277,21 @@ module irz_rd_engine_client #(
   assert property (p_rsp_hold);
 
   property p_order_room;
-    @(posedge clk_i) disable iff (!rst_ni) issue_grant_i |-> issue_valid_o && order_in_ready;
+    @(posedge clk_i) disable iff (!rst_ni) issue_grant_i |-> issue_valid_o && order_room;
   endproperty
   assert property (p_order_room);
+
+  property p_order_depth_fixed;
+    @(posedge clk_i) disable iff (!rst_ni) $stable(
+        order_depth_i
+    ) && (order_depth_i >= OrderCountW'(4)) && (order_depth_i <= OrderCountW'(OrderDepth));
+  endproperty
+  assert property (p_order_depth_fixed);
+
+  property p_order_within_depth;
+    @(posedge clk_i) disable iff (!rst_ni) order_count <= order_depth_i;
+  endproperty
+  assert property (p_order_within_depth);
 
   property p_out_room;
     @(posedge clk_i) disable iff (!rst_ni) rd_valid_q && !kill_i |-> out_in_ready;

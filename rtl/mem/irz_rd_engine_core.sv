@@ -30,6 +30,7 @@ module irz_rd_engine_core #(
   localparam int unsigned SlotW = $clog2(Cfg.RdIds);
   localparam int unsigned NumBanks = irz_pkg::MaxBurstBeats;
   localparam int unsigned BeatW = $clog2(irz_pkg::MaxBurstBeats);
+  localparam int unsigned OrderCountW = $clog2(irz_pkg::rd_order_depth_max(Cfg) + 1);
 
   // client side
   logic                 [NumClients-1:0] client_busy;
@@ -65,15 +66,18 @@ module irz_rd_engine_core #(
 
   // clients
   for (genvar c = 0; c < NumClients; c++) begin : gen_client
+    // the order depth is the only difference between clients, so it enters as a constant
+    localparam logic [OrderCountW-1:0] OrderDepth = OrderCountW'(irz_pkg::rd_order_depth(Cfg, c));
+
     irz_rd_engine_client #(
         .Cfg     (Cfg),
-        .Client  (c),
         .OutDepth(ClientOutDepth)
     ) u_client (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
         .active_i     (active_i),
         .kill_i       (kill_i),
+        .order_depth_i(OrderDepth),
         .busy_o       (client_busy[c]),
         .req_valid_i  (req_valid_i[c]),
         .req_ready_o  (req_ready_o[c]),
