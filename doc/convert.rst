@@ -99,9 +99,11 @@ before a block is formed, so a row of any length streams through fixed buffers.
    * - irz_convert_bcsr_merge
      - four-way merge by block column into block records
    * - irz_convert_bcsr_write
-     - count and cap, row pointer, index and value packers, write port arbitration
+     - count and cap, row pointer, index and value packers
    * - irz_convert_bcsr_vpack
-     - value packer and its four write queues
+     - value packer, which feeds four write queues
+   * - irz_convert_bcsr_wport
+     - one write port: its two value queues, its arbiter and its output queue (two instances)
    * - irz_convert_bcsr_pkg
      - lane entry and block record types
 
@@ -319,7 +321,9 @@ Structure
    * - Module
      - Contents
    * - irz_convert_csr
-     - start, RdConvert0 sharing, response buffers, write port routing, idle
+     - start, RdConvert0 sharing, write port routing, idle
+   * - irz_convert_csr_core
+     - pass stage, burst requesters, response buffers and emitter
    * - irz_meta_rowptr
      - source row pointers, their checks and one row record per block row
    * - irz_convert_csr_pass
@@ -329,7 +333,8 @@ Structure
    * - irz_convert_csr_emit
      - pass walk, index checks, zero and padding filter, compaction, cap, output addresses
    * - irz_convert_csr_pack
-     - write beats with byte strobes for one output array (three instances)
+     - write beats with byte strobes for one output array, whose region is an input (three
+       instances)
 
 Channels
 ~~~~~~~~
@@ -417,7 +422,8 @@ Writes
 ~~~~~~
 
 Each packer keeps one open beat. An entry of up to 4 elements (16 bytes of indices, 4e bytes of
-values, or one 8-byte row pointer) is shifted to its byte offset. When it reaches the last byte of
+values, or one 8-byte row pointer) is shifted to its byte offset. The three packers are one module
+with a 32-byte entry port, and the narrower entries are zero-extended. When it reaches the last byte of
 the open beat, the beat is queued with its strobes and the rest of the entry opens the next beat.
 The open beats are flushed once the last row end has passed. Every beat is a single-beat burst with
 region 0 (row pointers), 1 (indices) or 2 (values). A beat goes to WrConvert0 or WrConvert1 by its

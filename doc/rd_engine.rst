@@ -15,6 +15,8 @@ The engine is built from four modules:
 * ``irz_rd_engine_core`` instantiates one client stage per client and one port stage per AXI port,
   and merges error events and the idle flag.
 * ``irz_rd_engine_client`` holds the request queue, the order FIFO and the return path of one client.
+  Every client is the same module. Its order FIFO is built at the largest depth of any client, and
+  an input that the core ties to a constant limits it to the client's own depth.
 * ``irz_rd_engine_port`` holds the issue arbiter, the ID table, the slot table, the quota counters, the
   address RAM and the reorder buffer of one port.
 
@@ -100,6 +102,10 @@ address into the address RAM, and (port, slot, len) is pushed into the client's 
 follows one cycle later. Each port issues at most one AR per cycle, and
 each client at most one request per cycle, so requests of one client are issued in order. A client
 whose head waits on its quota or on a full port holds back its later requests too.
+
+The order FIFO of a client holds ``irz_pkg::rd_order_depth(Cfg, client)`` entries, its ID quota
+times the port count and at least 4. Because a slot is held longer than its ID, the FIFO can fill
+before the quota does, and the client then issues again only after it has returned a burst.
 
 The free ID and the free slot are each kept in a register, taken from the lowest clear bit of their
 busy vector. When they are used, the next candidate is the lowest clear bit other than the one just

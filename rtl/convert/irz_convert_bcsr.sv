@@ -39,65 +39,79 @@ module irz_convert_bcsr #(
   localparam int unsigned IdxSources = Lanes + 1;
   localparam int unsigned RowptrSource = Lanes;
   localparam int unsigned RecQueueDepth = 2;
+  localparam int unsigned WritePorts = 2;
+  localparam int unsigned PortBit = 8;
 
-  logic                                      active_q;
-  logic                                      halted_q;
-  logic                                      err_valid_q;
-  irz_err_t                                  err_q;
-  logic        [                        1:0] value_shift_q;
+  logic                                       active_q;
+  logic                                       halted_q;
+  logic                                       err_valid_q;
+  irz_err_t                                   err_q;
+  logic         [                        1:0] value_shift_q;
 
-  logic                                      clear;
-  logic                                      halt;
+  logic                                       clear;
+  logic                                       halt;
 
   // row pointers
-  logic                                      rp_err_valid;
-  axi_addr_t                                 rp_err_addr;
-  logic                                      rp_req_valid;
-  irz_rd_req_t                               rp_req;
-  logic                                      rp_row_valid;
-  logic        [                        1:0] rp_row_lane;
-  logic        [                 EntryW-1:0] rp_row_first;
-  logic        [                 EntryW-1:0] rp_row_end;
-  logic                                      rp_busy;
+  logic                                       rp_err_valid;
+  axi_addr_t                                  rp_err_addr;
+  logic                                       rp_req_valid;
+  irz_rd_req_t                                rp_req;
+  logic                                       rp_row_valid;
+  logic         [                        1:0] rp_row_lane;
+  logic         [                 EntryW-1:0] rp_row_first;
+  logic         [                 EntryW-1:0] rp_row_end;
+  logic                                       rp_busy;
 
   // lanes
-  logic        [                  Lanes-1:0] lane_row_ready;
-  logic        [                  Lanes-1:0] lane_err_valid;
-  axi_addr_t                                 lane_err_addr  [     Lanes];
-  logic        [                  Lanes-1:0] lane_busy;
-  logic        [                  Lanes-1:0] entry_valid;
-  lane_entry_t                               entry          [     Lanes];
-  logic        [                  Lanes-1:0] entry_pop;
+  logic         [                  Lanes-1:0] lane_row_ready;
+  logic         [                  Lanes-1:0] lane_err_valid;
+  axi_addr_t                                  lane_err_addr  [     Lanes];
+  logic         [                  Lanes-1:0] lane_busy;
+  logic         [                  Lanes-1:0] entry_valid;
+  lane_entry_t                                entry          [     Lanes];
+  logic         [                  Lanes-1:0] entry_pop;
 
   // read channels
-  logic        [             IdxSources-1:0] idx_req_valid;
-  irz_rd_req_t                               idx_req        [IdxSources];
-  logic        [             IdxSources-1:0] idx_grant;
-  logic        [             IdxSources-1:0] idx_beat_valid;
-  axi_data_t                                 idx_beat;
-  logic                                      idx_rsp_err;
-  logic                                      idx_ch_busy;
-  logic        [                  Lanes-1:0] val_req_valid;
-  irz_rd_req_t                               val_req        [     Lanes];
-  logic        [                  Lanes-1:0] val_grant;
-  logic        [                  Lanes-1:0] val_beat_valid;
-  axi_data_t                                 val_beat;
-  logic                                      val_rsp_err;
-  logic                                      val_ch_busy;
+  logic         [             IdxSources-1:0] idx_req_valid;
+  irz_rd_req_t                                idx_req        [IdxSources];
+  logic         [             IdxSources-1:0] idx_grant;
+  logic         [             IdxSources-1:0] idx_beat_valid;
+  axi_data_t                                  idx_beat;
+  logic                                       idx_rsp_err;
+  logic                                       idx_ch_busy;
+  logic         [                  Lanes-1:0] val_req_valid;
+  irz_rd_req_t                                val_req        [     Lanes];
+  logic         [                  Lanes-1:0] val_grant;
+  logic         [                  Lanes-1:0] val_beat_valid;
+  axi_data_t                                  val_beat;
+  logic                                       val_rsp_err;
+  logic                                       val_ch_busy;
 
   // merge and write
-  logic                                      rec_valid;
-  logic                                      rec_ready;
-  logic                                      blk_valid;
-  logic                                      blk_ready;
-  block_rec_t                                blk;
-  logic        [$clog2(RecQueueDepth+1)-1:0] rec_count;
-  block_rec_t                                rec;
-  logic                                      merge_busy;
-  logic                                      write_done;
+  logic                                       rec_valid;
+  logic                                       rec_ready;
+  logic                                       blk_valid;
+  logic                                       blk_ready;
+  block_rec_t                                 blk;
+  logic         [$clog2(RecQueueDepth+1)-1:0] rec_count;
+  block_rec_t                                 rec;
+  logic                                       merge_busy;
+  logic                                       write_done;
 
-  logic                                      err_any;
-  irz_err_t                                  err_pick;
+  // write ports
+  logic         [                        1:0] src_valid;
+  logic         [                        1:0] src_ready;
+  irz_wr_beat_t                               src_beat       [         2];
+  logic         [                        3:0] value_push;
+  irz_wr_beat_t                               value_beat     [         4];
+  logic         [                        3:0] value_ready;
+  logic         [                        3:0] value_empty;
+  logic         [             WritePorts-1:0] port_idle;
+  logic         [                        1:0] port_src_valid [WritePorts];
+  logic         [                        1:0] port_src_take  [WritePorts];
+
+  logic                                       err_any;
+  irz_err_t                                   err_pick;
 
   assign clear = cmd_start_i || kill_i;
   assign halt  = halted_q;
@@ -258,13 +272,45 @@ module irz_convert_bcsr #(
       .rec_valid_i   (blk_valid),
       .rec_ready_o   (blk_ready),
       .rec_i         (blk),
-      .wr_valid_o    (wr_valid_o),
-      .wr_ready_i    (wr_ready_i),
-      .wr_o          (wr_o),
+      .src_valid_o   (src_valid),
+      .src_ready_i   (src_ready),
+      .src_beat_o    (src_beat),
+      .value_push_o  (value_push),
+      .value_beat_o  (value_beat),
+      .value_ready_i (value_ready),
+      .value_empty_i (value_empty),
+      .port_idle_i   (port_idle),
       .done_o        (write_done),
       .count_o       (count_o),
       .cap_overflow_o(cap_overflow_o)
   );
+
+  // write ports, each with its own value queues
+  for (genvar p = 0; p < WritePorts; p++) begin : gen_wport
+    for (genvar s = 0; s < 2; s++) begin : gen_src
+      assign port_src_valid[p][s] = src_valid[s] && (src_beat[s].addr[PortBit] == 1'(p));
+    end
+
+    irz_convert_bcsr_wport u_wport (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .clear_i      (kill_i),
+        .halt_i       (halt),
+        .src_valid_i  (port_src_valid[p]),
+        .src_beat_i   (src_beat),
+        .src_take_o   (port_src_take[p]),
+        .value_push_i (value_push[2*p+:2]),
+        .value_beat_i (value_beat[2*p:2*p+1]),
+        .value_ready_o(value_ready[2*p+:2]),
+        .value_empty_o(value_empty[2*p+:2]),
+        .idle_o       (port_idle[p]),
+        .wr_valid_o   (wr_valid_o[p]),
+        .wr_ready_i   (wr_ready_i[p]),
+        .wr_o         (wr_o[p])
+    );
+  end
+
+  assign src_ready = port_src_take[0] | port_src_take[1];
 
   // first error wins, row pointers ahead of the lanes in a tie
   always_comb begin
@@ -322,6 +368,11 @@ module irz_convert_bcsr #(
       !idx_ch_busy && !val_ch_busy);
   idle_after_start_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_start_i && !kill_i |=> !idle_o);
+  for (genvar p = 0; p < WritePorts; p++) begin : gen_port_checks
+    wr_port_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        wr_valid_o[p] |-> wr_o[p].addr[PortBit] == 1'(p) && wr_o[p].last && wr_o[p].len == '0);
+  end
   err_once_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) err_valid_o |=> !err_valid_o);
 `endif

@@ -10,9 +10,10 @@ module irz_convert_bcsr_vpack (
     input  logic                              drain_i,
     output logic                              drained_o,
     // queue 2 p + h holds beats for write port p with address bit 6 equal to h
-    output logic                  [      3:0] beat_valid_o,
-    input  logic                  [      3:0] beat_ready_i,
-    output irz_pkg::irz_wr_beat_t             beat_o       [4]
+    output logic                  [      3:0] queue_push_o,
+    input  logic                  [      3:0] queue_ready_i,
+    input  logic                  [      3:0] queue_empty_i,
+    output irz_pkg::irz_wr_beat_t             queue_beat_o [4]
 );
 
   import irz_pkg::*;
@@ -20,35 +21,32 @@ module irz_convert_bcsr_vpack (
   localparam int unsigned BeatShift = $clog2(BeatBytes);
   localparam int unsigned PortBit = 8;
   localparam int unsigned Queues = 4;
-  localparam int unsigned QueueDepth = 4;
   localparam int unsigned Slots = 2;
   localparam int unsigned Elements = 16;
 
   typedef logic [AxiAddrW-1:BeatShift] beat_addr_t;
 
-  logic                                    cur_valid_q;
-  beat_addr_t                              cur_beat_q;
-  axi_data_t                               cur_data_q;
-  axi_strb_t                               cur_strb_q;
+  logic                           cur_valid_q;
+  beat_addr_t                     cur_beat_q;
+  axi_data_t                      cur_data_q;
+  axi_strb_t                      cur_strb_q;
 
-  logic         [         Elements*64-1:0] packed_data;
-  beat_addr_t                              block_beat;
-  logic                                    narrow;
-  logic                                    wide;
-  axi_data_t                               narrow_data;
-  axi_strb_t                               narrow_strb;
-  logic                                    other_beat;
-  logic                                    take;
-  logic                                    drain_now;
-  logic         [               Slots-1:0] slot_valid;
-  irz_wr_beat_t                            slot_beat   [ Slots];
-  logic         [                     1:0] slot_queue  [ Slots];
-  logic                                    slots_ready;
-  logic         [              Queues-1:0] queue_ready;
-  logic         [              Queues-1:0] queue_push;
-  irz_wr_beat_t                            queue_in    [Queues];
-  logic         [              Queues-1:0] queue_empty;
-  logic         [$clog2(QueueDepth+1)-1:0] queue_count [Queues];
+  logic         [Elements*64-1:0] packed_data;
+  beat_addr_t                     block_beat;
+  logic                           narrow;
+  logic                           wide;
+  axi_data_t                      narrow_data;
+  axi_strb_t                      narrow_strb;
+  logic                           other_beat;
+  logic                           take;
+  logic                           drain_now;
+  logic         [      Slots-1:0] slot_valid;
+  irz_wr_beat_t                   slot_beat   [ Slots];
+  logic         [            1:0] slot_queue  [ Slots];
+  logic                           slots_ready;
+  logic         [     Queues-1:0] queue_ready;
+  logic         [     Queues-1:0] queue_push;
+  irz_wr_beat_t                   queue_in    [Queues];
 
   // block elements, low e bytes of each slot, packed in element order
   always_comb begin
@@ -164,27 +162,12 @@ module irz_convert_bcsr_vpack (
     end
   end
 
-  // two queues per write port, so a stalled port does not hold the other
-  for (genvar q = 0; q < Queues; q++) begin : gen_queue
-    irz_fifo #(
-        .T    (irz_wr_beat_t),
-        .Depth(QueueDepth)
-    ) u_queue (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .flush_i    (clear_i),
-        .in_valid_i (queue_push[q]),
-        .in_ready_o (queue_ready[q]),
-        .in_data_i  (queue_in[q]),
-        .out_valid_o(beat_valid_o[q]),
-        .out_ready_i(beat_ready_i[q]),
-        .out_data_o (beat_o[q]),
-        .count_o    (queue_count[q])
-    );
-    assign queue_empty[q] = (queue_count[q] == '0);
-  end
+  // the queues sit with their write port
+  assign queue_push_o = queue_push;
+  assign queue_beat_o = queue_in;
+  assign queue_ready = queue_ready_i;
 
-  assign drained_o = !cur_valid_q && (&queue_empty);
+  assign drained_o = !cur_valid_q && (&queue_empty_i);
 
 `ifndef SYNTHESIS
   block_hold_a :

@@ -11,9 +11,16 @@ module irz_convert_bcsr_write (
     input  logic                                    rec_valid_i,
     output logic                                    rec_ready_o,
     input  irz_convert_bcsr_pkg::block_rec_t        rec_i,
-    output logic                             [ 1:0] wr_valid_o,
-    input  logic                             [ 1:0] wr_ready_i,
-    output irz_pkg::irz_wr_beat_t                   wr_o          [2],
+    // row pointer and index beats, taken by either write port
+    output logic                             [ 1:0] src_valid_o,
+    input  logic                             [ 1:0] src_ready_i,
+    output irz_pkg::irz_wr_beat_t                   src_beat_o    [2],
+    // value queues, two per write port
+    output logic                             [ 3:0] value_push_o,
+    output irz_pkg::irz_wr_beat_t                   value_beat_o  [4],
+    input  logic                             [ 3:0] value_ready_i,
+    input  logic                             [ 3:0] value_empty_i,
+    input  logic                             [ 1:0] port_idle_i,
     output logic                                    done_o,
     output logic                             [63:0] count_o,
     output logic                                    cap_overflow_o
@@ -22,51 +29,36 @@ module irz_convert_bcsr_write (
   import irz_pkg::*;
   import irz_convert_bcsr_pkg::*;
 
-  localparam int unsigned PortBit = 8;
-  localparam int unsigned Sources = 4;
   localparam int unsigned SrcRowptr = 0;
   localparam int unsigned SrcColidx = 1;
-  localparam int unsigned SrcValueLow = 2;
-  localparam int unsigned SrcValueHigh = 3;
-  localparam int unsigned ValueQueues = 4;
-  localparam int unsigned OutDepth = 2;
   localparam int unsigned RowCountW = BlkDimW + 1;
 
-  logic                                  active_q;
-  logic                                  init_q;
-  logic                                  finish_q;
-  logic         [                   1:0] shift_q;
-  logic         [         RowCountW-1:0] rows_left_q;
-  logic         [            CountW-1:0] count_q;
-  logic         [            CountW-1:0] room_q;
-  logic                                  overflow_q;
-  axi_addr_t                             rowptr_addr_q;
-  axi_addr_t                             colidx_addr_q;
-  axi_addr_t                             value_addr_q;
+  logic                      active_q;
+  logic                      init_q;
+  logic                      finish_q;
+  logic      [          1:0] shift_q;
+  logic      [RowCountW-1:0] rows_left_q;
+  logic      [   CountW-1:0] count_q;
+  logic      [   CountW-1:0] room_q;
+  logic                      overflow_q;
+  axi_addr_t                 rowptr_addr_q;
+  axi_addr_t                 colidx_addr_q;
+  axi_addr_t                 value_addr_q;
 
-  logic                                  keep;
-  logic                                  need_value;
-  logic                                  need_colidx;
-  logic                                  can_take;
-  logic                                  others_ready;
-  logic                                  take;
-  logic                                  rowptr_valid;
-  logic                                  rowptr_ready;
-  logic         [            CountW-1:0] count_next;
-  logic                                  colidx_ready;
-  logic                                  value_ready;
-  logic                                  rowptr_drained;
-  logic                                  colidx_drained;
-  logic                                  value_drained;
-  logic                                  src_valid        [          2];
-  logic                                  src_ready        [          2];
-  irz_wr_beat_t                          src_beat         [          2];
-  logic         [       ValueQueues-1:0] value_beat_valid;
-  logic         [       ValueQueues-1:0] value_beat_ready;
-  irz_wr_beat_t                          value_beat       [ValueQueues];
-  logic         [                   1:0] out_ready;
-  logic         [$clog2(OutDepth+1)-1:0] out_count        [          2];
-  logic         [                   1:0] port_idle;
+  logic                      keep;
+  logic                      need_value;
+  logic                      need_colidx;
+  logic                      can_take;
+  logic                      others_ready;
+  logic                      take;
+  logic                      rowptr_valid;
+  logic                      rowptr_ready;
+  logic      [   CountW-1:0] count_next;
+  logic                      colidx_ready;
+  logic                      value_ready;
+  logic                      rowptr_drained;
+  logic                      colidx_drained;
+  logic                      value_drained;
 
   // one record per cycle
   assign keep = (room_q != '0);
@@ -124,7 +116,7 @@ module irz_convert_bcsr_write (
           finish_q <= 1'b1;
         end
       end
-      if (finish_q && rowptr_drained && colidx_drained && value_drained && (&port_idle)) begin
+      if (finish_q && rowptr_drained && colidx_drained && value_drained && (&port_idle_i)) begin
         active_q <= 1'b0;
         finish_q <= 1'b0;
       end
@@ -166,9 +158,9 @@ module irz_convert_bcsr_write (
       .entry_data_i (init_q ? 64'd0 : count_next),
       .drain_i      (finish_q),
       .drained_o    (rowptr_drained),
-      .beat_valid_o (src_valid[SrcRowptr]),
-      .beat_ready_i (src_ready[SrcRowptr]),
-      .beat_o       (src_beat[SrcRowptr])
+      .beat_valid_o (src_valid_o[SrcRowptr]),
+      .beat_ready_i (src_ready_i[SrcRowptr]),
+      .beat_o       (src_beat_o[SrcRowptr])
   );
 
   irz_out_pack #(
@@ -184,9 +176,9 @@ module irz_convert_bcsr_write (
       .entry_data_i (32'(rec_i.bcol)),
       .drain_i      (finish_q),
       .drained_o    (colidx_drained),
-      .beat_valid_o (src_valid[SrcColidx]),
-      .beat_ready_i (src_ready[SrcColidx]),
-      .beat_o       (src_beat[SrcColidx])
+      .beat_valid_o (src_valid_o[SrcColidx]),
+      .beat_ready_i (src_ready_i[SrcColidx]),
+      .beat_o       (src_beat_o[SrcColidx])
   );
 
   irz_convert_bcsr_vpack u_value (
@@ -200,89 +192,18 @@ module irz_convert_bcsr_write (
       .block_data_i (rec_i.data),
       .drain_i      (finish_q),
       .drained_o    (value_drained),
-      .beat_valid_o (value_beat_valid),
-      .beat_ready_i (value_beat_ready),
-      .beat_o       (value_beat)
+      .queue_push_o (value_push_o),
+      .queue_ready_i(value_ready_i),
+      .queue_empty_i(value_empty_i),
+      .queue_beat_o (value_beat_o)
   );
 
-  // per write port: its two value queues and the row pointer and index beats for it
-  logic [1:0][Sources-1:0] port_req;
-  logic [1:0][Sources-1:0] port_grant;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [1:0][$clog2(Sources)-1:0] port_grant_idx;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [1:0] port_push;
-  irz_wr_beat_t port_beat[2];
-
-  for (genvar p = 0; p < 2; p++) begin : gen_port
-    assign port_req[p][SrcRowptr] = src_valid[SrcRowptr] &&
-        (src_beat[SrcRowptr].addr[PortBit] == 1'(p));
-    assign port_req[p][SrcColidx] = src_valid[SrcColidx] &&
-        (src_beat[SrcColidx].addr[PortBit] == 1'(p));
-    assign port_req[p][SrcValueLow] = value_beat_valid[2*p];
-    assign port_req[p][SrcValueHigh] = value_beat_valid[2*p+1];
-    assign port_push[p] = out_ready[p] && !halt_i && (port_req[p] != '0);
-
-    irz_rr_arb #(
-        .N(Sources)
-    ) u_arb (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .req_i      (port_req[p]),
-        .grant_o    (port_grant[p]),
-        .grant_idx_o(port_grant_idx[p]),
-        .advance_i  (port_push[p])
-    );
-
-    always_comb begin
-      port_beat[p] = value_beat[2*p];
-      if (port_grant[p][SrcRowptr]) begin
-        port_beat[p] = src_beat[SrcRowptr];
-      end else if (port_grant[p][SrcColidx]) begin
-        port_beat[p] = src_beat[SrcColidx];
-      end else if (port_grant[p][SrcValueHigh]) begin
-        port_beat[p] = value_beat[2*p+1];
-      end
-    end
-
-    assign value_beat_ready[2*p]   = port_push[p] && port_grant[p][SrcValueLow];
-    assign value_beat_ready[2*p+1] = port_push[p] && port_grant[p][SrcValueHigh];
-
-    irz_fifo #(
-        .T    (irz_wr_beat_t),
-        .Depth(OutDepth)
-    ) u_out (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .flush_i    (clear_i),
-        .in_valid_i (port_push[p]),
-        .in_ready_o (out_ready[p]),
-        .in_data_i  (port_beat[p]),
-        .out_valid_o(wr_valid_o[p]),
-        .out_ready_i(wr_ready_i[p]),
-        .out_data_o (wr_o[p]),
-        .count_o    (out_count[p])
-    );
-
-    assign port_idle[p] = (out_count[p] == '0) && (port_req[p] == '0);
-  end
-
-  assign src_ready[SrcRowptr] = (port_push[0] && port_grant[0][SrcRowptr]) ||
-      (port_push[1] && port_grant[1][SrcRowptr]);
-  assign src_ready[SrcColidx] = (port_push[0] && port_grant[0][SrcColidx]) ||
-      (port_push[1] && port_grant[1][SrcColidx]);
-
   assign done_o = active_q && finish_q && rowptr_drained && colidx_drained && value_drained &&
-      (&port_idle);
+      (&port_idle_i);
   assign count_o = count_q;
   assign cap_overflow_o = overflow_q;
 
 `ifndef SYNTHESIS
-  for (genvar p = 0; p < 2; p++) begin : gen_port_checks
-    wr_port_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        wr_valid_o[p] |-> wr_o[p].addr[PortBit] == 1'(p) && wr_o[p].last && wr_o[p].len == '0);
-  end
   rec_take_in_row_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) take |-> rows_left_q != '0);
   overflow_matches_count_a :

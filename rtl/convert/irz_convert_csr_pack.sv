@@ -1,11 +1,11 @@
 module irz_convert_csr_pack #(
-    parameter int unsigned InBytes = 16,
-    parameter irz_pkg::irz_region_e Region = irz_pkg::RegionOut1,
+    parameter  int unsigned InBytes  = 32,
     localparam int unsigned InCountW = $clog2(InBytes + 1)
 ) (
     input  logic                                  clk_i,
     input  logic                                  rst_ni,
     input  logic                                  clear_i,
+    input  irz_pkg::irz_region_e                  region_i,
     input  logic                                  in_valid_i,
     output logic                                  in_ready_o,
     input  irz_pkg::axi_addr_t                    in_addr_i,
@@ -85,7 +85,7 @@ module irz_convert_csr_pack #(
     push_beat = '0;
     push_beat.addr = {(take ? in_beat : open_beat_q), BeatShift'(0)};
     push_beat.len = '0;
-    push_beat.region = Region;
+    push_beat.region = region_i;
     push_beat.data = take ? merged_data : open_data_q;
     push_beat.strb = take ? merged_strb : open_strb_q;
     push_beat.last = 1'b1;
@@ -150,6 +150,8 @@ module irz_convert_csr_pack #(
       in_valid_i && open_valid_q |-> (open_strb_q & low_strb) == '0);
   open_has_bytes_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) open_valid_q |-> open_strb_q != '0);
+  region_fixed_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $stable(region_i));
   beat_hold_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
       beat_valid_o && !beat_ready_i |=> beat_valid_o && $stable(
