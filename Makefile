@@ -225,7 +225,10 @@ PNR_UNITS := spmm_src wr_engine_port wr_engine \
              gemm_scan_win gemm_scan_req gemm_scan_tag gemm_scan_walk gemm_scan_idx \
              gemm_scan_bfetch_rowptr gemm_scan_bfetch_colidx gemm_scan_bfetch_fill \
              gemm_merge_load gemm_merge_out gemm_merge_walk gemm_merge_core meta_rowptr meta_colidx meta_fetch \
-             out_asm
+             out_asm \
+             convert_bcsr_lane convert_bcsr_rowptr convert_bcsr_merge convert_bcsr_write convert_bcsr_wport \
+             convert_csr_pack convert_csr_core convert \
+             rd_engine_port rd_engine_client rd_engine
 PNR_BLOCKS_wr_engine := wr_engine_port
 PNR_BLOCKS_spmv_unit := spmv_idx_buf spmv_unit_issue
 PNR_BLOCKS_cmd_proc := cmd_queue cmd_check
@@ -236,6 +239,9 @@ PNR_BLOCKS_spmv_gather := spmv_gather_bank spmv_gather_group
 PNR_BLOCKS_meta_fetch := gemm_scan_win gemm_scan_req gemm_scan_tag gemm_scan_walk gemm_scan_idx \
                          gemm_scan_bfetch_rowptr gemm_scan_bfetch_colidx gemm_scan_bfetch_fill \
                          gemm_merge_load gemm_merge_out gemm_merge_walk gemm_merge_core meta_rowptr meta_colidx
+PNR_BLOCKS_convert := convert_bcsr_lane convert_bcsr_rowptr convert_bcsr_merge convert_bcsr_write \
+                      convert_bcsr_wport convert_csr_pack convert_csr_core meta_rowptr
+PNR_BLOCKS_rd_engine := rd_engine_port rd_engine_client
 PNR_BLOCK_UNITS := $(sort $(foreach blocks,$(filter PNR_BLOCKS_%,$(.VARIABLES)),$($(blocks))))
 
 pnr_top = $(or $(PNR_TOP_$(1)),irz_$(1))
@@ -274,6 +280,10 @@ PNR_FLOW_spmv_unit_issue := $(PNR_PINS)
 PNR_FLOW_spmm_gather_pack_emit := $(PNR_PINS)
 PNR_FLOW_gemm_feed_job_queue := $(PNR_PINS)
 PNR_FLOW_bcache_deliver := $(PNR_PINS)
+# a read client brings all 16 reorder banks in, 8,999 pins on 2,725 um2 of cells, so its die is sized
+# by the pins
+PNR_FLOW_rd_engine_client := $(PNR_PINS) CORE_UTILIZATION=15
+PNR_FLOW_rd_engine_port := $(PNR_PINS)
 
 pnr:
 	@[ -n "$(FLOW_HOME)" ] || { echo "FLOW_HOME is not set"; exit 1; }

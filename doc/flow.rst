@@ -391,9 +391,9 @@ partition in which sby finds a difference.
      - Left unmatched
      - Run time
    * - m002
-     - ``irz_rd_engine_client``, default configuration, ``Client`` 0
+     - ``irz_rd_engine_client``, default configuration
      - ``cur_done_q``, ``cur_valid_q``
-     - 186 s
+     - 167 s
 
 The run time is that of ``run_mutants.py --id m002`` with one eqy job, on a machine shared with
 other jobs. m002 changes the value that a kill loads into ``cur_done_q``, which is never read while
@@ -1026,10 +1026,11 @@ a path to VDD (Layout results, below).
 
 A block is chosen by module name, and one abstract serves every instance of that module in the
 parent. A child can therefore be a block only when all its instances in the parent have the same
-parameters. The read clients (``Client``), the accumulator units (``Unit``), the lane groups of the
-scaling stage (``HasFp64``), the write ingress stages (``Port``) and the packers of the output
-assembler and of the CSR converter (``EntryBytes``, ``InBytes``, ``Region``) differ by parameter, so
-they stay in their parent's run.
+parameters. The accumulator units (``Unit``), the lane groups of the scaling stage (``HasFp64``),
+the write ingress stages (``Port``) and the packers of the output assembler (``EntryBytes``,
+``Region``) differ by parameter, so they stay in their parent's run. The order FIFOs of the 20 read
+clients sit in the read engine's core, so the clients are one module, and the three CSR packers of
+the converter are one module whose region is an input, so each set is one block.
 
 Plan
 ~~~~
@@ -1122,17 +1123,17 @@ those of its blocks, and include its flop FIFOs and RAM wrappers.
      - 21,843
      - blocks, ``gemm_merge_core`` above the limit
    * - ``irz_convert``
-     - 425,867
+     - 436,359
      - ``convert``
-     - ``convert_bcsr_lane`` (4, 32,319), ``convert_bcsr_rowptr`` (37,581), ``convert_bcsr_vpack`` (58,478), ``convert_bcsr_merge`` (11,980), ``meta_rowptr`` (34,904)
-     - about 154,000
-     - above the limit: the CSR side and its packers stay in the run
+     - ``convert_bcsr_lane`` (4, 32,096), ``convert_bcsr_rowptr`` (38,072), ``convert_bcsr_merge`` (11,980), ``convert_bcsr_write`` (30,735), ``convert_bcsr_wport`` (2, 35,379), ``convert_csr_pack`` (3, 16,368), ``convert_csr_core`` (36,732), ``meta_rowptr`` (35,000, the block of the metadata fetcher)
+     - 35,593
+     - blocks
    * - ``irz_rd_engine``
-     - 521,779
+     - 534,972
      - ``rd_engine``
-     - ``rd_engine_port`` (4, 16,466)
-     - about 456,000 with the 20 read clients
-     - above the limit: the clients differ by ``Client``
+     - ``rd_engine_port`` (4, 16,469), ``rd_engine_client`` (20, 23,373)
+     - 1,643
+     - blocks
    * - ``irz_vec_unit``
      - 608,503
      - ``vec_unit``
@@ -1158,17 +1159,19 @@ those of its blocks, and include its flop FIFOs and RAM wrappers.
      - about 64,100
      - above the limit
 
-Within the limit, the plan holds 36 runs of 783,925 cells in all, about 26 hours one after another
+Within the limit, the plan holds 47 runs of 1,062,365 cells in all, about 35 hours one after another
 on three cores: the SPMM source whole, and the write engine, the SpMV unit, the command processor,
-the SPMM gather, the A feed, the B cache, the gather cache and the metadata fetcher with their
-blocks. Three runs are above the limit and need about 16 GB each in detailed routing: the output
+the SPMM gather, the A feed, the B cache, the gather cache, the metadata fetcher, the converter and
+the read engine with their blocks. The converter reuses the row pointer block of the metadata
+fetcher. The read engine's own run holds little logic but routes the 8,192 reorder bank bits of the
+four ports to each of the 20 client blocks. Three runs are above the limit and need about 16 GB each in detailed routing: the output
 assembler, whose two packers differ by parameter, the data banks of the B cache (``bcache_data``)
 and the k-merge core (``gemm_merge_core``), whose only children are FIFOs and RAM wrappers. The B
 cache and the metadata fetcher wait for them.
 
 The other units keep more than the limit in their own run, because their repeated children differ by
-an index parameter (read engine, accumulator, scaling stage) or because the parent of a set of lanes
-holds much logic of its own (the lane group of the vector unit and each block unit). The converter's CSR side keeps its packers, which differ by parameter.
+an index parameter (accumulator, scaling stage) or because the parent of a set of lanes
+holds much logic of its own (the lane group of the vector unit and each block unit).
 These units need an RTL change before they can be laid out on this machine, and the SpMV path and the
 top's glue wait for them (doc/known_issues.rst).
 

@@ -31,14 +31,11 @@ Features not in this build
        take out. Scaled from earlier runs they need about 16 GB in detailed routing, which the machine
        has only when nothing else runs. The B cache and the metadata fetcher wait for the first two.
    * - Units that cannot be laid out on this machine
-     - A child can be a block only when its instances share their parameters. The read engine keeps
-       its 20 read clients in its own run (about 456,000 cells), because they differ by ``Client``.
-       The accumulator keeps its four units (about 115,000 cells with its own logic), because they
-       differ by ``Unit``. The scaling stage keeps its four lane groups (over 190,000 cells), because
-       they differ by ``HasFp64``. The converter keeps its CSR side with its packers, which differ by
-       ``InBytes`` and ``Region`` (about 154,000 cells). The lane group of the vector unit (64,512
-       cells without its lanes) and each block unit (about 64,100 without its lanes and issue stage)
-       are above the limit in their own logic. Each needs an RTL change, such as the index as an
+     - A child can be a block only when its instances share their parameters. The accumulator keeps
+       its four units (about 115,000 cells with its own logic), because they differ by ``Unit``. The
+       scaling stage keeps its four lane groups (over 190,000 cells), because they differ by
+       ``HasFp64``. The lane group of the vector unit (64,512 cells without its lanes) and each block
+       unit (about 64,100 without its lanes and issue stage) are above the limit in their own logic. Each needs an RTL change, such as the index as an
        input port or a split of the parent, before it can be laid out here. The SpMV path and the
        top's glue take these units as blocks and wait for them.
 

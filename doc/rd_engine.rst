@@ -12,11 +12,11 @@ the burst. The engine holds no per-command state other than kill.
 The engine is built from four modules:
 
 * ``irz_rd_engine`` holds the reset stage and the kill register of the unit boundary.
-* ``irz_rd_engine_core`` instantiates one client stage per client and one port stage per AXI port,
-  and merges error events and the idle flag.
-* ``irz_rd_engine_client`` holds the request queue, the order FIFO and the return path of one client.
-  Every client is the same module. Its order FIFO is built at the largest depth of any client, and
-  an input that the core ties to a constant limits it to the client's own depth.
+* ``irz_rd_engine_core`` instantiates one client stage and one order FIFO per client and one port
+  stage per AXI port, and merges error events and the idle flag.
+* ``irz_rd_engine_client`` holds the request queue, the current burst and the return path of one
+  client. The order FIFO, whose depth is the only difference between clients, sits beside it in the
+  core, so every client stage is the same module.
 * ``irz_rd_engine_port`` holds the issue arbiter, the ID table, the slot table, the quota counters, the
   address RAM and the reorder buffer of one port.
 

@@ -444,17 +444,9 @@ package irz_pkg;
     return (depth < 4) ? 4 : depth;
   endfunction
 
-  // every client is built with the deepest order fifo and limited to its own depth by an input, so
-  // that all 20 clients are one module with one set of parameters
-  function automatic int unsigned rd_order_depth_max(irz_cfg_t cfg);
-    int unsigned depth;
-    depth = 0;
-    for (int unsigned c = 0; c < NumRdClients; c++) begin
-      if (rd_order_depth(cfg, c) > depth) begin
-        depth = rd_order_depth(cfg, c);
-      end
-    end
-    return depth;
+  // bits of an order fifo entry: port, slot and burst length
+  function automatic int unsigned rd_order_width(irz_cfg_t cfg);
+    return $clog2(cfg.NumRdPorts) + $clog2(cfg.RdIds) + $clog2(MaxBurstBeats);
   endfunction
 
   // reorder slots per port at 128 slots. a client always finds its reserve free and may draw past

@@ -7,35 +7,39 @@ module irz_rd_engine_client #(
     localparam int unsigned SlotW = $clog2(Cfg.RdIds),
     localparam int unsigned NumBanks = irz_pkg::MaxBurstBeats,
     localparam int unsigned BeatW = $clog2(irz_pkg::MaxBurstBeats),
-    localparam int unsigned OrderDepth = irz_pkg::rd_order_depth_max(Cfg),
-    localparam int unsigned OrderCountW = $clog2(OrderDepth + 1)
+    localparam int unsigned OrderW = irz_pkg::rd_order_width(Cfg)
 ) (
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
-    input  logic                                   active_i,
-    input  logic                                   kill_i,
-    input  logic                 [OrderCountW-1:0] order_depth_i,
-    output logic                                   busy_o,
-    input  logic                                   req_valid_i,
-    output logic                                   req_ready_o,
-    input  irz_pkg::irz_rd_req_t                   req_i,
-    output logic                                   rsp_valid_o,
-    input  logic                                   rsp_ready_i,
-    output irz_pkg::irz_rd_rsp_t                   rsp_o,
-    output logic                                   issue_valid_o,
-    output logic                 [      PortW-1:0] issue_port_o,
-    output irz_pkg::irz_rd_req_t                   issue_req_o,
-    input  logic                                   issue_grant_i,
-    input  logic                 [      SlotW-1:0] issue_slot_i,
-    output logic                                   fetch_valid_o,
-    output logic                 [      PortW-1:0] fetch_port_o,
-    output logic                 [      BeatW-1:0] fetch_beat_o,
-    output logic                 [      SlotW-1:0] fetch_slot_o,
-    output logic                                   fetch_last_o,
-    input  logic                                   fetch_grant_i,
-    input  logic                 [   NumSlots-1:0] done_i       [NumPorts],
-    input  logic                 [   NumSlots-1:0] fail_i       [NumPorts],
-    input  irz_pkg::axi_data_t                     bank_rdata_i [NumPorts][NumBanks]
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                                active_i,
+    input  logic                                kill_i,
+    output logic                                busy_o,
+    input  logic                                req_valid_i,
+    output logic                                req_ready_o,
+    input  irz_pkg::irz_rd_req_t                req_i,
+    output logic                                rsp_valid_o,
+    input  logic                                rsp_ready_i,
+    output irz_pkg::irz_rd_rsp_t                rsp_o,
+    output logic                                issue_valid_o,
+    output logic                 [   PortW-1:0] issue_port_o,
+    output irz_pkg::irz_rd_req_t                issue_req_o,
+    input  logic                                issue_grant_i,
+    input  logic                 [   SlotW-1:0] issue_slot_i,
+    output logic                                fetch_valid_o,
+    output logic                 [   PortW-1:0] fetch_port_o,
+    output logic                 [   BeatW-1:0] fetch_beat_o,
+    output logic                 [   SlotW-1:0] fetch_slot_o,
+    output logic                                fetch_last_o,
+    input  logic                                fetch_grant_i,
+    output logic                 [  OrderW-1:0] order_o,
+    input  logic                                order_ready_i,
+    input  logic                                order_valid_i,
+    input  logic                 [  OrderW-1:0] order_i,
+    output logic                                order_pop_o,
+    input  logic                                order_held_i,
+    input  logic                 [NumSlots-1:0] done_i       [NumPorts],
+    input  logic                 [NumSlots-1:0] fail_i       [NumPorts],
+    input  irz_pkg::axi_data_t                  bank_rdata_i [NumPorts][NumBanks]
 );
 
   localparam int unsigned PortLsb = $clog2(irz_pkg::GranuleBytes);
@@ -48,40 +52,36 @@ module irz_rd_engine_client #(
   } order_t;
 
   // request queue
-  logic                                   req_in_valid;
-  logic                                   req_in_ready;
-  logic                                   head_valid;
-  irz_pkg::irz_rd_req_t                   head;
-  logic                 [            1:0] req_count;
+  logic                               req_in_valid;
+  logic                               req_in_ready;
+  logic                               head_valid;
+  irz_pkg::irz_rd_req_t               head;
+  logic                 [        1:0] req_count;
 
   // order queue
-  logic                                   order_in_ready;
-  logic                                   order_room;
-  order_t                                 order_in;
-  logic                                   order_out_valid;
-  order_t                                 order_out;
-  logic                 [OrderCountW-1:0] order_count;
+  order_t                             order_in;
+  order_t                             order_out;
 
   // burst being returned
-  logic                                   cur_valid_q;
-  order_t                                 cur_q;
-  logic                 [      BeatW-1:0] beat_q;
-  logic                                   cur_done_q;
-  logic                                   cur_fail_q;
-  logic                                   cur_take;
-  logic                                   cur_load;
+  logic                               cur_valid_q;
+  order_t                             cur_q;
+  logic                 [  BeatW-1:0] beat_q;
+  logic                               cur_done_q;
+  logic                               cur_fail_q;
+  logic                               cur_take;
+  logic                               cur_load;
 
   // read stage and output
-  logic                                   rd_valid_q;
-  logic                 [      PortW-1:0] rd_port_q;
-  logic                 [      BeatW-1:0] rd_beat_q;
-  logic                                   rd_last_q;
-  logic                                   rd_fail_q;
-  irz_pkg::irz_rd_rsp_t                   out_in;
-  logic                                   out_in_ready;
-  logic                 [    CreditW-1:0] out_count;
-  logic                 [    CreditW-1:0] credit_q;
-  logic                                   rsp_pop;
+  logic                               rd_valid_q;
+  logic                 [  PortW-1:0] rd_port_q;
+  logic                 [  BeatW-1:0] rd_beat_q;
+  logic                               rd_last_q;
+  logic                               rd_fail_q;
+  irz_pkg::irz_rd_rsp_t               out_in;
+  logic                               out_in_ready;
+  logic                 [CreditW-1:0] out_count;
+  logic                 [CreditW-1:0] credit_q;
+  logic                               rsp_pop;
 
   // requests
   assign req_in_valid = req_valid_i && active_i && !kill_i;
@@ -103,10 +103,7 @@ module irz_rd_engine_client #(
       .count_o    (req_count)
   );
 
-  // the order fifo takes no more entries than the client's own depth
-  assign order_room = order_in_ready && (order_count < order_depth_i);
-
-  assign issue_valid_o = head_valid && order_room && !kill_i;
+  assign issue_valid_o = head_valid && order_ready_i && !kill_i;
   assign issue_port_o = head.addr[PortLsb+:PortW];
   assign issue_req_o = head;
 
@@ -115,25 +112,15 @@ module irz_rd_engine_client #(
   assign order_in.slot = issue_slot_i;
   assign order_in.len = head.len;
 
-  irz_fifo_ram #(
-      .T    (order_t),
-      .Depth(OrderDepth)
-  ) u_order (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (kill_i),
-      .in_valid_i (issue_grant_i),
-      .in_ready_o (order_in_ready),
-      .in_data_i  (order_in),
-      .out_valid_o(order_out_valid),
-      .out_ready_i(cur_load),
-      .out_data_o (order_out),
-      .count_o    (order_count)
-  );
+  // the order fifo sits in the core at the client's own depth, the only difference between
+  // clients, so that every client is the same module
+  assign order_o = order_in;
+  assign order_out = order_t'(order_i);
+  assign order_pop_o = cur_load;
 
   // current burst
   assign cur_take = fetch_grant_i && fetch_last_o;
-  assign cur_load = (!cur_valid_q || cur_take) && order_out_valid && !kill_i;
+  assign cur_load = (!cur_valid_q || cur_take) && order_valid_i && !kill_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -225,7 +212,7 @@ module irz_rd_engine_client #(
     end
   end
 
-  assign busy_o = (req_count != '0) || (order_count != '0) || cur_valid_q || rd_valid_q ||
+  assign busy_o = (req_count != '0) || order_held_i || cur_valid_q || rd_valid_q ||
       (out_count != '0);
 
 `ifndef SYNTHESIS
@@ -277,21 +264,9 @@ module irz_rd_engine_client #(
   assert property (p_rsp_hold);
 
   property p_order_room;
-    @(posedge clk_i) disable iff (!rst_ni) issue_grant_i |-> issue_valid_o && order_room;
+    @(posedge clk_i) disable iff (!rst_ni) issue_grant_i |-> issue_valid_o && order_ready_i;
   endproperty
   assert property (p_order_room);
-
-  property p_order_depth_fixed;
-    @(posedge clk_i) disable iff (!rst_ni) $stable(
-        order_depth_i
-    ) && (order_depth_i >= OrderCountW'(4)) && (order_depth_i <= OrderCountW'(OrderDepth));
-  endproperty
-  assert property (p_order_depth_fixed);
-
-  property p_order_within_depth;
-    @(posedge clk_i) disable iff (!rst_ni) order_count <= order_depth_i;
-  endproperty
-  assert property (p_order_within_depth);
 
   property p_out_room;
     @(posedge clk_i) disable iff (!rst_ni) rd_valid_q && !kill_i |-> out_in_ready;

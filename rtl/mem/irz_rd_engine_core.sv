@@ -30,7 +30,9 @@ module irz_rd_engine_core #(
   localparam int unsigned SlotW = $clog2(Cfg.RdIds);
   localparam int unsigned NumBanks = irz_pkg::MaxBurstBeats;
   localparam int unsigned BeatW = $clog2(irz_pkg::MaxBurstBeats);
-  localparam int unsigned OrderCountW = $clog2(irz_pkg::rd_order_depth_max(Cfg) + 1);
+  localparam int unsigned OrderW = irz_pkg::rd_order_width(Cfg);
+
+  typedef logic [OrderW-1:0] order_t;
 
   // client side
   logic                 [NumClients-1:0] client_busy;
@@ -46,6 +48,12 @@ module irz_rd_engine_core #(
   logic                 [     SlotW-1:0] fetch_slot      [NumClients];
   logic                 [NumClients-1:0] fetch_last;
   logic                 [NumClients-1:0] fetch_grant;
+  order_t                                order_in        [NumClients];
+  logic                 [NumClients-1:0] order_ready;
+  logic                 [NumClients-1:0] order_valid;
+  order_t                                order_out       [NumClients];
+  logic                 [NumClients-1:0] order_pop;
+  logic                 [NumClients-1:0] order_held;
 
   // port side
   logic                 [  NumPorts-1:0] port_busy;
@@ -66,8 +74,28 @@ module irz_rd_engine_core #(
 
   // clients
   for (genvar c = 0; c < NumClients; c++) begin : gen_client
-    // the order depth is the only difference between clients, so it enters as a constant
-    localparam logic [OrderCountW-1:0] OrderDepth = OrderCountW'(irz_pkg::rd_order_depth(Cfg, c));
+    localparam int unsigned OrderDepth = irz_pkg::rd_order_depth(Cfg, c);
+
+    logic [$clog2(OrderDepth+1)-1:0] order_count;
+
+    // bursts of the client in issue order, one entry per id of its quota
+    irz_fifo_ram #(
+        .T    (order_t),
+        .Depth(OrderDepth)
+    ) u_order (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (kill_i),
+        .in_valid_i (issue_grant[c]),
+        .in_ready_o (order_ready[c]),
+        .in_data_i  (order_in[c]),
+        .out_valid_o(order_valid[c]),
+        .out_ready_i(order_pop[c]),
+        .out_data_o (order_out[c]),
+        .count_o    (order_count)
+    );
+
+    assign order_held[c] = (order_count != '0);
 
     irz_rd_engine_client #(
         .Cfg     (Cfg),
@@ -77,7 +105,6 @@ module irz_rd_engine_core #(
         .rst_ni       (rst_ni),
         .active_i     (active_i),
         .kill_i       (kill_i),
-        .order_depth_i(OrderDepth),
         .busy_o       (client_busy[c]),
         .req_valid_i  (req_valid_i[c]),
         .req_ready_o  (req_ready_o[c]),
@@ -96,6 +123,12 @@ module irz_rd_engine_core #(
         .fetch_slot_o (fetch_slot[c]),
         .fetch_last_o (fetch_last[c]),
         .fetch_grant_i(fetch_grant[c]),
+        .order_o      (order_in[c]),
+        .order_ready_i(order_ready[c]),
+        .order_valid_i(order_valid[c]),
+        .order_i      (order_out[c]),
+        .order_pop_o  (order_pop[c]),
+        .order_held_i (order_held[c]),
         .done_i       (done),
         .fail_i       (fail),
         .bank_rdata_i (bank_rdata)

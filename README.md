@@ -164,7 +164,7 @@ and area:
 | irz_gemm_feed | 109,655 | 38,091 | +1,222.2 | `make synth TOP=irz_gemm_feed` |
 | irz_accum | 171,625 | 91,775 | +906.4 | `make synth TOP=irz_accum` |
 | irz_out_asm | 44,419 | 6,705 | +1,383.7 | `make synth TOP=irz_out_asm` |
-| irz_convert (both directions) | 417,737 | 77,433 | +1,051.5 | `make synth TOP=irz_convert` |
+| irz_convert (both directions) | 436,430 | 79,600 | +1,466.8 | `make synth TOP=irz_convert` |
 | irz_scale (scaling stage of SPMV and SPMM, 40 FMA lanes, with the SPMM output packer and old C reader) | 1,135,471 | 141,650 | +252.0 | `make synth TOP=irz_scale` (69 minutes) |
 | irz_spmv_unit (one of four SpMV units, 32 contexts) | 181,358 | 55,320 | +221.5 | `make synth TOP=irz_spmv_unit` |
 | irz_spmv_gather (x gather cache) | 724,692 | 103,006 | +174.6 | `make synth TOP=irz_spmv_gather` (24 minutes) |
@@ -203,7 +203,7 @@ from synthesis at that configuration (doc/flow.rst, Layout):
 | `irz_bcache` | 135,375 | `bcache_tags` (25,860), `bcache_deliver` (20,571), `bcache_data` (53,212) | 35,732 | blocks, `bcache_data` above the limit |
 | `irz_spmv_gather` | 265,664 | `spmv_gather_bank` (16, `irz_ram_sp` of 16 x 128 bits in flops, 11,755), `spmv_gather_group` (2, 19,095) | 39,389 | blocks |
 | `irz_meta_fetch` | 337,032 | `gemm_scan_win` (5,385), `gemm_scan_req` (5,431), `gemm_scan_tag` (8,180), `gemm_scan_walk` (14,032), `gemm_scan_idx` (20,390), `gemm_scan_bfetch_rowptr` (26,574), `gemm_scan_bfetch_colidx` (22,807), `gemm_scan_bfetch_fill` (23,580), `gemm_merge_load` (5,210), `gemm_merge_out` (11,508), `gemm_merge_walk` (28,952), `gemm_merge_core` (52,289), `meta_rowptr` (2, 34,698), `meta_colidx` (21,548) | 21,843 | blocks, `gemm_merge_core` above the limit |
-| `irz_convert` | 425,867 | `convert_bcsr_lane` (4, 32,319), `convert_bcsr_rowptr` (37,581), `convert_bcsr_vpack` (58,478), `convert_bcsr_merge` (11,980), `meta_rowptr` (34,904) | about 154,000 | above the limit: the CSR side and its packers stay in the run |
+| `irz_convert` | 436,359 | `convert_bcsr_lane` (4, 32,096), `convert_bcsr_rowptr` (38,072), `convert_bcsr_merge` (11,980), `convert_bcsr_write` (30,735), `convert_bcsr_wport` (2, 35,379), `convert_csr_pack` (3, 16,368), `convert_csr_core` (36,732), `meta_rowptr` (35,000) | 35,593 | blocks |
 | `irz_rd_engine` | 521,779 | `rd_engine_port` (4, 16,466) | about 456,000 with the 20 read clients | above the limit: the clients differ by `Client` |
 | `irz_vec_unit` | 608,503 | `fma_fp32` (16, 10,096), `fma_fp64` (8, 34,889), `vec_dot` (10,777) | about 76,000 with the lane group | above the limit: the lane group's own logic is 64,512 cells |
 | `irz_accum` | 914,340 | `accum_ram` (32, `irz_ram_1r1w` of 8 x 512 bits in flops, 24,233), `accum_drain` (23,656) | about 115,000 with the four units | above the limit: the units differ by `Unit` |
