@@ -280,7 +280,7 @@ PNR_FLOW_spmv_unit_issue := $(PNR_PINS)
 PNR_FLOW_spmm_gather_pack_emit := $(PNR_PINS)
 PNR_FLOW_gemm_feed_job_queue := $(PNR_PINS)
 PNR_FLOW_bcache_deliver := $(PNR_PINS)
-# a read client brings all 16 reorder banks in, 8,999 pins on 2,725 um2 of cells, so its die is sized
+# a read client brings all 16 reorder banks in, 9,014 pins on 2,554 um2 of cells, so its die is sized
 # by the pins
 PNR_FLOW_rd_engine_client := $(PNR_PINS) CORE_UTILIZATION=15
 PNR_FLOW_rd_engine_port := $(PNR_PINS)

@@ -178,11 +178,10 @@ regions is written.
      - FP32 one beat per block, FP64 two beats per block, BF16 two and INT8 four blocks per beat
 
 Each beat goes to the write port named by address bit 8, on WrConvert0 for port 0 and WrConvert1
-for port 1. The
-value packer keeps four queues, one per port and address bit 6, so the two beats of an FP64 block
-always enter different queues in the same cycle. Each port picks round-robin among its two value
-queues and the head beats of the index and row pointer packers that target it, and holds a 2-beat
-output queue. A stalled port therefore stops only the beats that target it, and the other port keeps
+for port 1. The value packer feeds four queues, one per port and address bit 6, so the two beats of
+an FP64 block always enter different queues in the same cycle. Each port (irz_convert_bcsr_wport)
+holds its two value queues, picks round-robin among them and the head beats of the index and row
+pointer packers that target it, and holds a 2-beat output queue. A stalled port therefore stops only the beats that target it, and the other port keeps
 draining until the packer's next beat needs the stalled one.
 
 Errors, kill and reset

@@ -393,7 +393,7 @@ partition in which sby finds a difference.
    * - m002
      - ``irz_rd_engine_client``, default configuration
      - ``cur_done_q``, ``cur_valid_q``
-     - 167 s
+     - 107 s
 
 The run time is that of ``run_mutants.py --id m002`` with one eqy job, on a machine shared with
 other jobs. m002 changes the value that a kill loads into ``cur_done_q``, which is never read while
@@ -1129,10 +1129,10 @@ those of its blocks, and include its flop FIFOs and RAM wrappers.
      - 35,593
      - blocks
    * - ``irz_rd_engine``
-     - 534,972
+     - 523,037
      - ``rd_engine``
-     - ``rd_engine_port`` (4, 16,469), ``rd_engine_client`` (20, 23,373)
-     - 1,643
+     - ``rd_engine_port`` (4, 16,341), ``rd_engine_client`` (20, 22,114)
+     - 15,397 with the 20 order FIFOs
      - blocks
    * - ``irz_vec_unit``
      - 608,503
@@ -1159,12 +1159,13 @@ those of its blocks, and include its flop FIFOs and RAM wrappers.
      - about 64,100
      - above the limit
 
-Within the limit, the plan holds 47 runs of 1,062,365 cells in all, about 35 hours one after another
+Within the limit, the plan holds 47 runs of 1,074,732 cells in all, about 36 hours one after another
 on three cores: the SPMM source whole, and the write engine, the SpMV unit, the command processor,
 the SPMM gather, the A feed, the B cache, the gather cache, the metadata fetcher, the converter and
 the read engine with their blocks. The converter reuses the row pointer block of the metadata
-fetcher. The read engine's own run holds little logic but routes the 8,192 reorder bank bits of the
-four ports to each of the 20 client blocks. Three runs are above the limit and need about 16 GB each in detailed routing: the output
+fetcher. The read engine's own run routes the 8,192 reorder bank bits of the four ports to each
+of its 20 client blocks, so each client block has 9,014 pins and its die is sized by them
+(``PNR_FLOW_rd_engine_client``). Three runs are above the limit and need about 16 GB each in detailed routing: the output
 assembler, whose two packers differ by parameter, the data banks of the B cache (``bcache_data``)
 and the k-merge core (``gemm_merge_core``), whose only children are FIFOs and RAM wrappers. The B
 cache and the metadata fetcher wait for them.

@@ -204,7 +204,7 @@ from synthesis at that configuration (doc/flow.rst, Layout):
 | `irz_spmv_gather` | 265,664 | `spmv_gather_bank` (16, `irz_ram_sp` of 16 x 128 bits in flops, 11,755), `spmv_gather_group` (2, 19,095) | 39,389 | blocks |
 | `irz_meta_fetch` | 337,032 | `gemm_scan_win` (5,385), `gemm_scan_req` (5,431), `gemm_scan_tag` (8,180), `gemm_scan_walk` (14,032), `gemm_scan_idx` (20,390), `gemm_scan_bfetch_rowptr` (26,574), `gemm_scan_bfetch_colidx` (22,807), `gemm_scan_bfetch_fill` (23,580), `gemm_merge_load` (5,210), `gemm_merge_out` (11,508), `gemm_merge_walk` (28,952), `gemm_merge_core` (52,289), `meta_rowptr` (2, 34,698), `meta_colidx` (21,548) | 21,843 | blocks, `gemm_merge_core` above the limit |
 | `irz_convert` | 436,359 | `convert_bcsr_lane` (4, 32,096), `convert_bcsr_rowptr` (38,072), `convert_bcsr_merge` (11,980), `convert_bcsr_write` (30,735), `convert_bcsr_wport` (2, 35,379), `convert_csr_pack` (3, 16,368), `convert_csr_core` (36,732), `meta_rowptr` (35,000) | 35,593 | blocks |
-| `irz_rd_engine` | 521,779 | `rd_engine_port` (4, 16,466) | about 456,000 with the 20 read clients | above the limit: the clients differ by `Client` |
+| `irz_rd_engine` | 523,037 | `rd_engine_port` (4, 16,341), `rd_engine_client` (20, 22,114) | 15,397 with the 20 order FIFOs | blocks |
 | `irz_vec_unit` | 608,503 | `fma_fp32` (16, 10,096), `fma_fp64` (8, 34,889), `vec_dot` (10,777) | about 76,000 with the lane group | above the limit: the lane group's own logic is 64,512 cells |
 | `irz_accum` | 914,340 | `accum_ram` (32, `irz_ram_1r1w` of 8 x 512 bits in flops, 24,233), `accum_drain` (23,656) | about 115,000 with the four units | above the limit: the units differ by `Unit` |
 | `irz_scale` | 1,126,314 | `fma_fp32` (32), `fma_fp64` (8), `spmm_out_pack_row` (4, 29,097), `spmm_out_read_c_row` (4, 15,579), `spmv_ywrite` (32,101) | over 190,000 with the four lane groups | above the limit: the lane groups differ by `HasFp64` |
