@@ -1028,9 +1028,9 @@ A block is chosen by module name, and one abstract serves every instance of that
 parent. A child can therefore be a block only when all its instances in the parent have the same
 parameters. The accumulator units (``Unit``), the lane groups of the scaling stage (``HasFp64``),
 the write ingress stages (``Port``) and the packers of the output assembler (``EntryBytes``,
-``Region``) differ by parameter, so they stay in their parent's run. The order FIFOs of the 20 read
-clients sit in the read engine's core, so the clients are one module, and the three CSR packers of
-the converter are one module whose region is an input, so each set is one block.
+``Region``) differ by parameter, so they stay in their parent's run. The 20 read clients are one
+module, because their order FIFOs, which differ in depth, sit in the read engine's core. The three
+CSR packers of the converter are one module whose region is an input. Each set is one block.
 
 Plan
 ~~~~
@@ -1163,18 +1163,18 @@ Within the limit, the plan holds 47 runs of 1,074,732 cells in all, about 36 hou
 on three cores: the SPMM source whole, and the write engine, the SpMV unit, the command processor,
 the SPMM gather, the A feed, the B cache, the gather cache, the metadata fetcher, the converter and
 the read engine with their blocks. The converter reuses the row pointer block of the metadata
-fetcher. The read engine's own run routes the 8,192 reorder bank bits of the four ports to each
-of its 20 client blocks, so each client block has 9,014 pins and its die is sized by them
-(``PNR_FLOW_rd_engine_client``). Three runs are above the limit and need about 16 GB each in detailed routing: the output
-assembler, whose two packers differ by parameter, the data banks of the B cache (``bcache_data``)
-and the k-merge core (``gemm_merge_core``), whose only children are FIFOs and RAM wrappers. The B
-cache and the metadata fetcher wait for them.
+fetcher. The read engine's own run routes the 8,192 reorder bank bits of the four ports to each of
+its 20 client blocks, so a client block has 9,014 pins and its die is sized by them
+(``PNR_FLOW_rd_engine_client``). Three runs are above the limit and need about 16 GB each in
+detailed routing: the output assembler, whose two packers differ by parameter, the data banks of the
+B cache (``bcache_data``) and the k-merge core (``gemm_merge_core``), whose only children are FIFOs
+and RAM wrappers. The B cache and the metadata fetcher wait for them.
 
 The other units keep more than the limit in their own run, because their repeated children differ by
-an index parameter (accumulator, scaling stage) or because the parent of a set of lanes
-holds much logic of its own (the lane group of the vector unit and each block unit).
-These units need an RTL change before they can be laid out on this machine, and the SpMV path and the
-top's glue wait for them (doc/known_issues.rst).
+an index parameter (accumulator, scaling stage) or because the parent of a set of lanes holds much
+logic of its own (the lane group of the vector unit and each block unit). These units need an RTL
+change before they can be laid out on this machine, and the SpMV path and the top's glue wait for
+them (doc/known_issues.rst).
 
 Port delays
 ~~~~~~~~~~~

@@ -35,9 +35,10 @@ Features not in this build
        its four units (about 115,000 cells with its own logic), because they differ by ``Unit``. The
        scaling stage keeps its four lane groups (over 190,000 cells), because they differ by
        ``HasFp64``. The lane group of the vector unit (64,512 cells without its lanes) and each block
-       unit (about 64,100 without its lanes and issue stage) are above the limit in their own logic. Each needs an RTL change, such as the index as an
-       input port or a split of the parent, before it can be laid out here. The SpMV path and the
-       top's glue take these units as blocks and wait for them.
+       unit (about 64,100 without its lanes and issue stage) are above the limit in their own logic.
+       Each needs an RTL change, such as the index as an input port or a split of the parent, before
+       it can be laid out here. The SpMV path and the top's glue take these units as blocks and wait
+       for them.
 
 Targets
 -------
