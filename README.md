@@ -157,7 +157,7 @@ and area:
 | module | cells | area (um2) | worst setup slack (ps) | measured by |
 |---|---|---|---|---|
 | irz_cmd_proc | 106,055 | 18,479 | +1,351.9 | `make synth TOP=irz_cmd_proc` |
-| irz_rd_engine | 747,094 | 125,653 | +236.3 | `make synth TOP=irz_rd_engine` |
+| irz_rd_engine | 736,046 | 124,524 | +173.4 | `make synth TOP=irz_rd_engine` |
 | irz_wr_engine | 52,946 | 9,891 | +589.4 | `make synth TOP=irz_wr_engine` |
 | irz_meta_fetch | 339,872 | 73,063 | +475.9 | `make synth TOP=irz_meta_fetch` |
 | irz_bcache | 295,084 | 126,454 | +199.2 | `make synth TOP=irz_bcache` |
