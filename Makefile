@@ -229,7 +229,10 @@ PNR_UNITS := spmm_src out_value_queue out_asm wr_engine_port wr_engine \
              mac_int8 fma_fp32 fma_fp64 vec_int8_lane vec_dot vec_unit block_stage_delay block_unit \
              accum_ram accum_unit accum_drain accum \
              scale_int8 spmm_out_pack_row spmm_out_read_c_row spmm_out_read_c_walk \
-             spmv_scale spmv_ywrite scale
+             spmv_scale spmv_ywrite scale \
+             convert_bcsr_lane convert_bcsr_rowptr convert_bcsr_merge convert_bcsr_write convert_bcsr_wport \
+             convert_csr_pack convert_csr_core convert \
+             rd_engine_port rd_engine_client rd_engine
 PNR_BLOCKS_out_asm := out_value_queue
 PNR_BLOCKS_wr_engine := wr_engine_port
 PNR_BLOCKS_spmv_unit := spmv_idx_buf spmv_unit_issue
@@ -247,6 +250,9 @@ PNR_BLOCKS_scale := fma_fp32 fma_fp64 scale_int8 spmm_out_pack_row spmm_out_read
                     spmv_scale spmv_ywrite
 PNR_BLOCKS_vec_unit := fma_fp32 fma_fp64 vec_dot vec_int8_lane
 PNR_BLOCKS_block_unit := fma_fp32 fma_fp64 mac_int8 block_stage_delay
+PNR_BLOCKS_convert := convert_bcsr_lane convert_bcsr_rowptr convert_bcsr_merge convert_bcsr_write \
+                      convert_bcsr_wport convert_csr_pack convert_csr_core meta_rowptr
+PNR_BLOCKS_rd_engine := rd_engine_port rd_engine_client
 PNR_BLOCK_UNITS := $(sort $(foreach blocks,$(filter PNR_BLOCKS_%,$(.VARIABLES)),$($(blocks))))
 
 pnr_top = $(or $(PNR_TOP_$(1)),irz_$(1))
@@ -299,6 +305,10 @@ PNR_FLOW_accum_unit := $(PNR_PINS) CORE_UTILIZATION=25
 # the earlier layout of this stage took
 PNR_FLOW_spmv_scale := HOLD_SLACK_MARGIN=5
 PNR_FLOW_block_stage_delay := $(PNR_PINS)
+# a read client brings all 16 reorder banks in, 9,014 pins on 2,554 um2 of cells, so its die is sized
+# by the pins
+PNR_FLOW_rd_engine_client := $(PNR_PINS) CORE_UTILIZATION=15
+PNR_FLOW_rd_engine_port := $(PNR_PINS)
 
 pnr:
 	@[ -n "$(FLOW_HOME)" ] || { echo "FLOW_HOME is not set"; exit 1; }

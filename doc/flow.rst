@@ -391,9 +391,9 @@ partition in which sby finds a difference.
      - Left unmatched
      - Run time
    * - m002
-     - ``irz_rd_engine_client``, default configuration, ``Client`` 0
+     - ``irz_rd_engine_client``, default configuration
      - ``cur_done_q``, ``cur_valid_q``
-     - 186 s
+     - 107 s
 
 The run time is that of ``run_mutants.py --id m002`` with one eqy job, on a machine shared with
 other jobs. m002 changes the value that a kill loads into ``cur_done_q``, which is never read while
@@ -1026,15 +1026,16 @@ a path to VDD (Layout results, below).
 
 A block is chosen by module name, and one abstract serves every instance of that module in the
 parent. A child can therefore be a block only when all its instances in the parent have the same
-parameters. The read clients (``Client``), the lane groups of the scaling stage (``HasFp64``), the
-write ingress stages (``Port``) and the packers of the output assembler and of the CSR converter
-(``EntryBytes``, ``InBytes``, ``Region``) differ by parameter, so they stay in their parent's run.
-The lanes inside the lane groups (``irz_fma_fp32``, ``irz_fma_fp64`` and the INT8 lane
-``irz_scale_int8``) are blocks of the scaling stage all the same, because a block is found at any
-depth below its parent. The accumulator units take their unit number on an input (``unit_i``) that
-the accumulator ties to a constant, so the four are one block. Each unit also selects the drain's
-read data from its own eight RAMs, and the accumulator keeps only a 4-to-1 select of 1,024 bits,
-which brought its own run from 45,043 to 22,146 cells.
+parameters. The write ingress stages (``Port``) and the packers of the output assembler
+(``EntryBytes``, ``Region``) differ by parameter, so they stay in their parent's run. The 20 read
+clients are one module, because their order FIFOs, which differ in depth, sit in the read engine's
+core. The three CSR packers of the converter are one module whose region is an input. The lanes
+inside the lane groups of the scaling stage (``irz_fma_fp32``, ``irz_fma_fp64`` and the INT8 lane
+``irz_scale_int8``) are blocks of the scaling stage, although the lane groups differ by
+``HasFp64``, because a block is found at any depth below its parent. The accumulator units take
+their unit number on an input (``unit_i``) that the accumulator ties to a constant, so the four are
+one block. Each unit also selects the drain's read data from its own eight RAMs, and the accumulator
+keeps only a 4-to-1 select of 1,024 bits, which brought its own run from 45,043 to 22,146 cells.
 
 Plan
 ~~~~
@@ -1127,11 +1128,11 @@ those of its blocks, and include its flop FIFOs and RAM wrappers.
      - 21,878
      - blocks
    * - ``irz_convert``
-     - 425,867
+     - 436,359
      - ``convert``
-     - ``convert_bcsr_lane`` (4, 32,319), ``convert_bcsr_rowptr`` (37,581), ``convert_bcsr_vpack`` (58,478), ``convert_bcsr_merge`` (11,980), ``meta_rowptr`` (34,904)
-     - about 154,000
-     - above the limit: the CSR side and its packers stay in the run
+     - ``convert_bcsr_lane`` (4, 32,096), ``convert_bcsr_rowptr`` (38,072), ``convert_bcsr_merge`` (11,980), ``convert_bcsr_write`` (30,735), ``convert_bcsr_wport`` (2, 35,379), ``convert_csr_pack`` (3, 16,368), ``convert_csr_core`` (36,732), ``meta_rowptr`` (35,000, the block of the metadata fetcher)
+     - 35,593
+     - blocks
    * - ``irz_block_array``, without its block units
      - 450,652
      - ``block_array``
@@ -1139,11 +1140,11 @@ those of its blocks, and include its flop FIFOs and RAM wrappers.
      - 25,852
      - waits for the block unit, which holds blocks of its own
    * - ``irz_rd_engine``
-     - 521,779
+     - 523,037
      - ``rd_engine``
-     - ``rd_engine_port`` (4, 16,466)
-     - about 456,000 with the 20 read clients
-     - above the limit: the clients differ by ``Client``
+     - ``rd_engine_port`` (4, 16,341), ``rd_engine_client`` (20, 22,114)
+     - 15,397 with the 20 order FIFOs
+     - blocks
    * - ``irz_vec_unit``
      - 585,544
      - ``vec_unit``
@@ -1169,11 +1170,10 @@ those of its blocks, and include its flop FIFOs and RAM wrappers.
      - 31,178
      - blocks
 
-Within the limit, the plan holds about 60 runs: the SPMM source whole, and the output assembler, the
+Within the limit, the plan holds 71 runs: the SPMM source whole, and the output assembler, the
 write engine, the SpMV unit, the command processor, the SPMM gather, the A feed, the B cache, the
-gather cache, the metadata fetcher, the vector unit, the block unit, the accumulator and the scaling
-stage with their blocks. The scaling
-stage has no ``Cfg``, so its blocks were synthesized alone and its own run with the blocks as black
+gather cache, the metadata fetcher, the vector unit, the block unit, the accumulator, the scaling
+stage, the converter and the read engine with their blocks. The scaling stage has no ``Cfg``, so its blocks were synthesized alone and its own run with the blocks as black
 boxes (``SYNTH_BLACKBOXES``), and its total is their sum.
 
 The output assembler, the data store of the B cache and the k-merge core were above the limit until
@@ -1188,10 +1188,9 @@ row queues with the min tree (``irz_gemm_merge_rows``) and its group queue with 
 output queue (``irz_gemm_merge_emit``), which the metadata fetcher places as blocks. The 35 cells of
 window sequencing left in the core go to the metadata fetcher's own run.
 
-The other units keep more than the limit in their own run, because their repeated children differ by
-an index parameter (read engine). The converter's CSR side keeps its packers, which differ by
-parameter. These units need an RTL change before they can be laid out on this
-machine, and the SpMV path and the top's glue wait for them (doc/known_issues.rst).
+The converter reuses the row pointer block of the metadata fetcher. The read engine's own run routes
+the 8,192 reorder bank bits of the four ports to each of its 20 client blocks, so a client block has
+9,014 pins and its die is sized by them (``PNR_FLOW_rd_engine_client``).
 
 Parent runs of the SpMV path and the top
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -13,9 +13,9 @@ Features not in this build
    * - Item
      - Reason
    * - ``make pnr``, ``make gate``
-     - Not complete. The layout plan in doc/flow.rst holds about 60 runs within the limit at
+     - Not complete. The layout plan in doc/flow.rst holds 71 runs within the limit at
        ``IrzLayoutCfg``. Two have been laid out and meet every check: the write port (at its third
-       attempt) and irz_spmm_src, whole. The others, about 40 hours on three cores one after
+       attempt) and irz_spmm_src, whole. The others, about 48 hours on three cores one after
        another, have not been run to the end. The netlist of the top at ``IrzTestCfg`` (5,127,559
        cells without the block array, ``make gate``) passed the top-level test ``spmv_hand_fp32_4x4``
        in Verilator (``make gate-test``) and the reset check in Icarus (``make gate-reset``), before
@@ -25,15 +25,12 @@ Features not in this build
        limit of 16 GB. The block array is RTL, not gates, in both checks, because its four block
        units map to about 5.4 million cells. Only one top-level test has run on the gates.
    * - Units that cannot be laid out on this machine
-     - A child can be a block only when its instances share their parameters. The read engine keeps
-       its 20 read clients in its own run (about 456,000 cells), because they differ by ``Client``.
-       The converter keeps its CSR side with its packers, which differ by ``InBytes`` and ``Region``
-       (about 154,000 cells), and needs an RTL change before it can be laid out here. The run of the
-       block array (25,852 cells, with its 16 group buffer slices, four issue stages and four block
-       units as blocks), the SpMV path and the top's glue place blocks that hold blocks, which the
-       flow does not support yet (one grid layer per level, M8 and M9), and at 40% utilization on
-       every level their dies come to about 3 mm2 for the SpMV path and more than 30 mm2 for the top
-       (doc/flow.rst, Parent runs of the SpMV path and the top).
+     - Every unit now fits the limit with its blocks. The run of the block array (25,852 cells,
+       with its 16 group buffer slices, four issue stages and four block units as blocks), the SpMV
+       path and the top's glue place blocks that hold blocks, which the flow does not support yet
+       (one grid layer per level, M8 and M9), and at 40% utilization on every level their dies come
+       to about 3 mm2 for the SpMV path and more than 30 mm2 for the top (doc/flow.rst, Parent runs
+       of the SpMV path and the top).
 
 Targets
 -------

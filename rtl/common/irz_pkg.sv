@@ -436,6 +436,19 @@ package irz_pkg;
     return (q == 0) ? 1 : q;
   endfunction
 
+  // order fifo entries of a client, one per id it may hold on any port, and at least the four of
+  // the smallest irz_fifo_ram
+  function automatic int unsigned rd_order_depth(irz_cfg_t cfg, int unsigned client);
+    int unsigned depth;
+    depth = cfg.NumRdPorts * rd_quota(cfg, client);
+    return (depth < 4) ? 4 : depth;
+  endfunction
+
+  // bits of an order fifo entry: port, slot and burst length
+  function automatic int unsigned rd_order_width(irz_cfg_t cfg);
+    return $clog2(cfg.NumRdPorts) + $clog2(cfg.RdIds) + $clog2(MaxBurstBeats);
+  endfunction
+
   // reorder slots per port at 128 slots. a client always finds its reserve free and may draw past
   // it from the shared rest up to its cap. reserves are dropped where the slots cannot hold two per
   // client, as at IrzTestCfg.

@@ -157,14 +157,14 @@ and area:
 | module | cells | area (um2) | worst setup slack (ps) | measured by |
 |---|---|---|---|---|
 | irz_cmd_proc | 106,055 | 18,479 | +1,351.9 | `make synth TOP=irz_cmd_proc` |
-| irz_rd_engine | 747,094 | 125,653 | +236.3 | `make synth TOP=irz_rd_engine` |
+| irz_rd_engine | 736,046 | 124,524 | +173.4 | `make synth TOP=irz_rd_engine` |
 | irz_wr_engine | 52,946 | 9,891 | +589.4 | `make synth TOP=irz_wr_engine` |
 | irz_meta_fetch | 339,872 | 73,063 | +475.9 | `make synth TOP=irz_meta_fetch` |
 | irz_bcache | 295,084 | 126,454 | +199.2 | `make synth TOP=irz_bcache` |
 | irz_gemm_feed | 109,655 | 38,091 | +1,222.2 | `make synth TOP=irz_gemm_feed` |
 | irz_accum | 183,825 | 93,431 | +1,050.5 | `make synth TOP=irz_accum` |
 | irz_out_asm | 44,419 | 6,705 | +1,383.7 | `make synth TOP=irz_out_asm` |
-| irz_convert (both directions) | 417,737 | 77,433 | +1,051.5 | `make synth TOP=irz_convert` |
+| irz_convert (both directions) | 436,430 | 79,600 | +1,466.8 | `make synth TOP=irz_convert` |
 | irz_scale (scaling stage of SPMV and SPMM, 40 FMA lanes, with the SPMM output packer and old C reader) | 1,135,471 | 141,650 | +252.0 | `make synth TOP=irz_scale` (69 minutes) |
 | irz_spmv_unit (one of four SpMV units, 32 contexts) | 181,358 | 55,320 | +221.5 | `make synth TOP=irz_spmv_unit` |
 | irz_spmv_gather (x gather cache) | 724,692 | 103,006 | +174.6 | `make synth TOP=irz_spmv_gather` (24 minutes) |
@@ -203,9 +203,9 @@ from synthesis at that configuration (doc/flow.rst, Layout):
 | `irz_gemm_feed` | 116,435 | `gemm_feed_job_queue` (4, 13,179), `gemm_feed_member` (27,709) | 36,010 | blocks |
 | `irz_spmv_gather` | 265,664 | `spmv_gather_bank` (16, `irz_ram_sp` of 16 x 128 bits in flops, 11,755), `spmv_gather_group` (2, 19,095) | 39,389 | blocks |
 | `irz_meta_fetch` | 337,200 | `gemm_scan_win` (5,385), `gemm_scan_req` (5,431), `gemm_scan_tag` (8,180), `gemm_scan_walk` (14,032), `gemm_scan_idx` (20,390), `gemm_scan_bfetch_rowptr` (26,574), `gemm_scan_bfetch_colidx` (22,807), `gemm_scan_bfetch_fill` (23,580), `gemm_merge_load` (5,210), `gemm_merge_out` (11,508), `gemm_merge_walk` (28,952), `gemm_merge_rows` (33,088), `gemm_merge_emit` (18,854), `meta_rowptr` (2, 34,698), `meta_colidx` (21,548) | 21,878 | blocks |
-| `irz_convert` | 425,867 | `convert_bcsr_lane` (4, 32,319), `convert_bcsr_rowptr` (37,581), `convert_bcsr_vpack` (58,478), `convert_bcsr_merge` (11,980), `meta_rowptr` (34,904) | about 154,000 | above the limit: the CSR side and its packers stay in the run |
+| `irz_convert` | 436,359 | `convert_bcsr_lane` (4, 32,096), `convert_bcsr_rowptr` (38,072), `convert_bcsr_merge` (11,980), `convert_bcsr_write` (30,735), `convert_bcsr_wport` (2, 35,379), `convert_csr_pack` (3, 16,368), `convert_csr_core` (36,732), `meta_rowptr` (35,000) | 35,593 | blocks |
 | `irz_block_array`, without its block units | 450,652 | `block_unit` (4), `block_issue` (4, 10,722), `block_group_slice` (16, 23,871) | 25,852 | waits for the block unit, which holds blocks of its own |
-| `irz_rd_engine` | 521,779 | `rd_engine_port` (4, 16,466) | about 456,000 with the 20 read clients | above the limit: the clients differ by `Client` |
+| `irz_rd_engine` | 523,037 | `rd_engine_port` (4, 16,341), `rd_engine_client` (20, 22,114) | 15,397 with the 20 order FIFOs | blocks |
 | `irz_vec_unit` | 585,544 | `fma_fp32` (16, 12,126), `fma_fp64` (8, 38,047), `vec_dot` (10,778), `vec_int8_lane` (16, 3,409) | 21,871 with the lane group | blocks |
 | `irz_accum` | 920,916 | `accum_ram` (32, `irz_ram_1r1w` of 8 x 512 bits in flops, 24,233), `accum_unit` (4, 25,087), `accum_drain` (23,477) | 22,146 | blocks |
 | `irz_scale` | about 1,104,000 | `fma_fp32` (32, 12,126), `fma_fp64` (8, 38,047), `scale_int8` (16, 9,214), `spmm_out_pack_row` (4, 29,097), `spmm_out_read_c_row` (4, 15,579), `spmm_out_read_c_walk` (10,191), `spmv_scale` (9,860), `spmv_ywrite` (31,754) | 33,843 | blocks |
