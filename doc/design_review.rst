@@ -75,7 +75,8 @@ column says whether that test exists in this repository today.
      - serious
      - Staging is 32 KB of 1R1W RAM per unit, and A requests are issued only against staging slots
        already reserved.
-     - Top-level ``spmv_perf_fp32_8192`` (present, failing: see the known issues).
+     - ``spmv_perf_fp32_8192`` in ``make test``: 82.8% useful read beats, 103,919 cycles (present,
+       passing).
    * - R7
      - Each port's reorder buffer returned one beat per cycle, so four in-order A channels whose heads
        sit on random ports saturated near 2.6 beats per cycle (68% of peak).
@@ -83,7 +84,7 @@ column says whether that test exists in this repository today.
      - Each port's reorder buffer is four 1R1W banks by beat position, serving up to four clients in
        one cycle.
      - Read-engine unit test ``rd_collide_one_port`` (present, passing) and top-level
-       ``spmv_perf_fp32_8192`` (present, failing).
+       ``spmv_perf_fp32_8192`` (present, passing).
    * - R8
      - CONVERT CSR to BCSR4, FP32, on the SPMV matrix needs 1.02 write beats per nonzero, so one write
        channel gives 0.976 nonzeros per cycle.
@@ -131,7 +132,7 @@ column says whether that test exists in this repository today.
      - SpMV x reads. Four random 16-byte reads per cycle on 8 single-port banks load the banks to 91%.
      - moderate
      - The gather cache has 16 single-port banks interleaved on x-block address bits.
-     - Top-level ``spmv_perf_fp32_8192`` (present, failing).
+     - Top-level ``spmv_perf_fp32_8192`` (present, passing).
    * - Q1
      - A ring is full and the host writes words 0 to 15, which are dropped and set the drop flag. A
        slot frees, still holding an old descriptor, and words 16 to 31 are accepted. The doorbell is
