@@ -155,6 +155,12 @@ The host never clears IRQ_STATUS by itself.
        target is given, fails below it
    * - ``irq_expect v``
      - checks ``irq_o``
+   * - ``arm name rd addr``, ``arm name wr addr``, ``arm name rec q``, ``arm name rderr``
+     - starts watching for the next R handshake of a beat, W handshake of a data beat, record AW
+       of queue q, or R beat with an error response
+   * - ``wait_event name n [limit]``
+     - waits until the armed event has occurred and then until n cycles after it. An event that
+       has not come within limit cycles (200,000 unless given) is reported and the script goes on.
 
 Writes accepted by ``apb_write`` update the host's view of IRQ_ENABLE, IRQ_STATUS, the completion
 ring registers and the doorbell count, so rings can also be programmed with raw writes. A reset
@@ -204,6 +210,9 @@ Checks
      - host
    * - every ``mem`` line of ``expect.txt``, bytes under the mask, after the script and a drain
        (a line that names a record is skipped when that record matched its ``record_other`` line)
+     - host, at the end
+   * - every ``mem_if`` line, bytes under the mask, when the bits of its guard beat under the guard
+       mask hold the given value (a record of a command cut off by a reset found in memory)
      - host, at the end
    * - every beat of every AW inside a declared output region or a completion ring, strobed or not
      - ``irz_tb_region_check``
@@ -890,6 +899,140 @@ further streams under the names ``stress_mix_s<seed>`` with their test lines, wh
 timing are drawn from the seed.
 
 The 16 streams passed, each in 11 to 70 seconds of simulation with two simulations side by side.
+
+Timed races
+~~~~~~~~~~~
+
+The interface specification allows these outcomes when an abort or a reset meets the end of a
+command. In every case each committed descriptor has at most one record, the queue leaves ABORTING
+with its halt cleared, nothing is written outside the declared output regions and completion rings,
+and the commands of other queues and every command posted after the race complete bit-exact.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 40 36
+
+   * - Race
+     - Records
+     - Memory afterwards
+   * - abort against a command that ends in OVERFLOW
+     - OVERFLOW with the required count, or ABORTED. Every descriptor behind it in the queue is
+       ABORTED, because OVERFLOW halts the queue when its record is issued.
+     - with OVERFLOW the same output as without the abort, with ABORTED undefined output regions.
+       The regions of the descriptors behind it are unchanged.
+   * - abort against READ_ERROR, WRITE_ERROR, BAD_ROWPTR or BAD_COLIDX
+     - the error with its address, or ABORTED, and ABORTED behind it. ERR_STATUS and IRQ_STATUS
+       bit 16 take the error only when the record carries it.
+     - undefined output regions either way, unchanged regions behind it
+   * - abort against BAD_DESCRIPTOR
+     - BAD_DESCRIPTOR or ABORTED, and ABORTED behind it
+     - no access other than the records
+   * - abort against the end of a command that completes as OK
+     - OK or ABORTED, then OK or ABORTED for each descriptor behind it, and only ABORTED after an
+       ABORTED one. A command whose record AW was accepted before the abort write keeps OK.
+     - the command's output with OK, undefined regions with ABORTED
+   * - reset with commands running on several queues
+     - no record for a descriptor whose record was not issued. A record whose write was
+       outstanding may or may not be in memory, and the registers read their reset values.
+     - a record found in memory follows every data write of its command, so that command's output
+       regions hold its exact output. The regions of the other cut-off commands are undefined.
+
+The specification does not give the cycle in which a Q_CONTROL write takes effect, so the checker
+accepts either outcome of an abort written before the record's AW is seen, however early. A record
+that keeps its status halts the queue, and the abort clears the halt again, so both outcomes leave
+the queue in the same state, and ERR_STATUS is not checked at the end of a stream while it depends
+on which outcome was taken.
+
+``dv/model/gen_race.py`` writes streams that time these races by events at the ports instead of by
+delays from the doorbell. It uses the commands, queues and checks of the stress streams. The
+script arms an event before the doorbells (``arm``) and writes the abort or the reset a drawn number
+of cycles after it (``wait_event``):
+
+* OVERFLOW: SPGEMM or CONVERT with cap below the count, abort 0 to 249 cycles after the W handshake
+  of the last row pointer beat;
+* read error: SLVERR on a must-read beat (DECERR on a quarter of them), abort 0 to 119 cycles after
+  the R handshake of that beat;
+* write error: SLVERR on an output beat, abort 0 to 199 cycles after its W handshake;
+* BAD_DESCRIPTOR: one field spoiled (opcode, type, a dimension or an alignment), abort 0 to 39
+  cycles after the record AW of an OK command ahead of it in the queue, or 0 to 59 cycles after the
+  doorbell;
+* BAD_ROWPTR or BAD_COLIDX: a column index out of range or a last row pointer entry above the
+  count, in A or in the CSR source, abort 0 to 119 cycles after the R handshake of that beat;
+* a finishing command: an OK command with one or two OK commands behind it (half of them a DOT of
+  fewer than 40 elements), abort 0 to 249 cycles after the W handshake of its last output beat, or
+  0 to 39 cycles after its record AW;
+* reset: one or two commands posted on each of three to five queues, the first a short DOT, and on
+  about 60% of the resets a disabled queue with one to three descriptors aborted just before.
+  ``rst_ni`` is pulled low 0 to 99 cycles after the record AW of the first queue, with write
+  responses returning 40 to 80 cycles after the last W beat.
+
+Each race is preceded by zero to two commands on other queues. A victim that ends in an error,
+OVERFLOW or BAD_DESCRIPTOR has an OK command ahead of it in about a third of the races and up to
+two behind it. The reference model runs the commands cut off by a reset to give their records and
+outputs, which become ``mem_if`` lines guarded by the sequence number, tag and phase of the record
+slot in the old ring. Every command kind also meets a must-read error without an abort in each
+stream, so a read error that is not followed by the end of its command stops the run at the
+completion bound or the watchdog. The streams also keep the stress streams' aborts of running
+commands and errors on may-read beats, at lower rates.
+
+.. list-table:: Timed race streams (``make regress``)
+   :header-rows: 1
+
+   * - Test
+     - Seed
+     - Commands
+     - Memory
+   * - ``race_amber``
+     - 8201
+     - 16, m, k and n up to 24
+     - default
+   * - ``race_basalt``
+     - 8202
+     - 16, m, k and n up to 24, half of the commands in a race
+     - no latency
+   * - ``race_cobalt``
+     - 8203
+     - 28, the default mix
+     - 30% ready stalls
+   * - ``race_dolomite``
+     - 8204
+     - 28, OVERFLOW races only, short caps on 40%
+     - 50 cycles of read latency, 600 of jitter
+   * - ``race_flint``
+     - 8205
+     - 28, read and write error races only
+     - R bursts without interleaving, 400 cycles of jitter
+   * - ``race_garnet``
+     - 8206
+     - 28, BAD_DESCRIPTOR, BAD_ROWPTR and BAD_COLIDX races only
+     - default
+   * - ``race_jasper``
+     - 8207
+     - 28, more aborts of finishing commands
+     - slow write responses
+   * - ``race_marble``
+     - 8208
+     - 28, three resets
+     - 30% ready stalls
+   * - ``race_onyx``
+     - 8209
+     - 28, three resets, more races
+     - 1,000 cycles of read latency, 500 of jitter
+   * - ``race_quartz``
+     - 8210
+     - 32, more of every race
+     - 50 cycles of read latency, 600 of jitter
+   * - ``race_slate``
+     - 8211
+     - 32, read error races only, more read errors elsewhere
+     - no latency
+   * - ``race_topaz``
+     - 8212
+     - 32, more aborts of finishing commands and of parked queues
+     - R bursts without interleaving, 400 cycles of jitter
+
+``python3 gen_race.py --seeds first:last --out dir --list file``, run in ``dv/model``, writes further
+streams under the names ``race_s<seed>``, whose mix and memory timing are drawn from the seed.
 
 Command boundaries and reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

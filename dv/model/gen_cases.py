@@ -768,6 +768,7 @@ def write_lists(folder, names, perf_names, variants):
     import gen_boundary
     import gen_cover
     import gen_spgemm
+    import gen_race
     import gen_spmm_cases
     import gen_stress
     lines = []
@@ -780,6 +781,7 @@ def write_lists(folder, names, perf_names, variants):
         quiet += " " + gen_boundary.PLUSARGS[name] if name in gen_boundary.PLUSARGS else ""
         quiet += gen_spmm_cases.PLUSARGS.get(name, "")
         quiet += " " + gen_stress.PLUSARGS[name] if name in gen_stress.PLUSARGS else ""
+        quiet += " " + gen_race.PLUSARGS[name] if name in gen_race.PLUSARGS else ""
         lines.append("%s +case=%s/%s +seed=%d%s\n" % (name, root, name, seed, quiet))
     for seed, (name, case_name, plusargs) in enumerate(variants, len(names) + 1):
         lines.append("%s +case=build/cases/%s +seed=%d %s\n" % (name, case_name, seed, plusargs))
@@ -836,6 +838,7 @@ def main():
     import gen_boundary
     import gen_commands
     import gen_cover
+    import gen_race
     import gen_spgemm
     import gen_spmm_cases
     import gen_stream
@@ -855,6 +858,7 @@ def main():
     makers += list(gen_cover.cover_cases())
     makers += list(gen_stream.stream_cases())
     makers += list(gen_stress.stress_cases())
+    makers += list(gen_race.race_cases())
     makers += list(gen_boundary.boundary_cases())
     makers += list(gen_spmm_cases.spmm_cases())
     names, perf_names, written = [], [], 0

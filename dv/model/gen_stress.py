@@ -602,7 +602,10 @@ class Stress(Stream):
             case.apb_read(queue_reg(q, Q_STATUS), mode, 0x001F0103)
             case.total(q)
             statuses += [words[1] >> 16 & 0xF for words, _ in records]
-            recent += [words[1] >> 16 & 0xF for words, _ in records[self.base[q]:]]
+            # a record with two permitted outcomes says nothing certain about ERR_STATUS
+            recent += [words[1] >> 16 & 0xF
+                       for index, (words, _) in enumerate(records) if index >= self.base[q] and
+                       (q, index) not in case.others]
         failed = any(status in ERROR_STATUSES for status in recent)
         if failed or not self.uncertain_error:
             case.apb_read(REG_ERR_STATUS, int(failed), 0x1)

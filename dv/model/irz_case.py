@@ -20,6 +20,7 @@ Q_WORD_MASK = 0x34
 Q_WINDOW = 0x80
 
 FULL = 0xFFFFFFFF
+MASK32 = 0xFFFFFFFF
 UNDEFINED_OUTPUT = (READ_ERROR, WRITE_ERROR, BOUNDS, BAD_ROWPTR, BAD_COLIDX)
 
 
@@ -56,6 +57,7 @@ class Case:
         self.notes = []
         self.converged = set()
         self.follows = set()
+        self.guarded = []
 
     # memory placement
 
@@ -238,9 +240,29 @@ class Case:
             for addr, data, mask, record in self.expected_beats():
                 suffix = "" if record is None else " %x %d" % record
                 out.write("mem %x %s %016x%s\n" % (addr, bytes(reversed(data)).hex(), mask, suffix))
+            for addr, data, mask, guard, value, bits in self.guarded:
+                out.write("mem_if %x %s %016x %x %s %s\n" % (
+                    addr, bytes(reversed(data)).hex(), mask, guard,
+                    bytes(reversed(value)).hex(), "%0128x" % bits))
             for q in sorted(self.totals):
                 out.write("records_total %x %d\n" % (q, self.totals[q]))
         return path
+
+    def guard_on_record(self, done, ring_base, regions=()):
+        """Bytes that must hold their final value when the record of a cut-off command is found
+        in memory: the record itself and the command's output regions."""
+        addr = ring_base + 32 * done.slot
+        beat = addr & ~(BEAT - 1)
+        shift = 8 * (addr - beat)
+        value = bytearray(BEAT)
+        value[addr - beat:addr - beat + 32] = b"".join(w.to_bytes(4, "little") for w in done.words)
+        # sequence number, tag and phase name the record
+        bits = (MASK32 | 0x8000FFFF << 32) << shift
+        self.guarded.append((beat, bytes(value), ((1 << 32) - 1) << (addr - beat), beat,
+                             bytes(value), bits))
+        for out_beat, mask in self.region_masks(regions).items():
+            self.guarded.append((out_beat, self.model.read(out_beat, BEAT), mask, beat,
+                                 bytes(value), bits))
 
     def check_guards(self):
         for beat in self.checked:

@@ -113,6 +113,9 @@ module irz_tb_axi_rd #(
 
       // data handshake
       if (rsp_o.r_valid && req_i.r_ready) begin
+        automatic addr_t beat_addr = bursts[current].addr + addr_t'(64 * bursts[current].beat);
+        if (rd_watch.exists(beat_addr)) rd_watch[beat_addr] = cycle;
+        if (rsp_o.r.resp != AxiRespOkay) rd_error_cycle = cycle;
         if (bursts[current].beat == bursts[current].len) begin
           id_busy[bursts[current].id] = 1'b0;
           id_done[bursts[current].id] = 1'b1;

@@ -85,6 +85,9 @@ module irz_tb_axi_wr #(
                "wr port %0d: record burst at %h has %0d beats", Port, burst.addr, burst.len + 1));
         end
         if (burst.record && burst.resp != AxiRespOkay) record_error_seen[burst.addr] = 1'b1;
+        if (burst.record && record_queue(burst.addr) >= 0) begin
+          record_aw_cycle[record_queue(burst.addr)] = cycle;
+        end
         if (!burst.record) wr_requests[Port]++;
         writes.push_back(burst);
       end
@@ -108,6 +111,7 @@ module irz_tb_axi_wr #(
                "wr port %0d: record beat at %h has WSTRB %h", Port, beat_addr, req_i.w.strb));
         end
         mem_write(beat_addr, req_i.w.data, req_i.w.strb);
+        if (!writes[0].record && wr_watch.exists(beat_addr)) wr_watch[beat_addr] = cycle;
         if (last) begin
           automatic burst_t done = writes.pop_front();
           done.due = cycle + longint'(wr_latency) + longint'(rng.below(wr_jitter + 1));

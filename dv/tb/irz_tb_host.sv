@@ -15,12 +15,16 @@ module irz_tb_host (
   localparam longint unsigned IrqClearSlack = 4;
 
   typedef struct {
-    addr_t     addr;
-    beat_t     data;
-    axi_strb_t mask;
-    string     line;
-    bit        conditional;
+    addr_t           addr;
+    beat_t           data;
+    axi_strb_t       mask;
+    string           line;
+    bit              conditional;
     longint unsigned record;
+    bit              guarded;
+    addr_t           guard_addr;
+    beat_t           guard_data;
+    beat_t           guard_mask;
   } mem_check_t;
 
   // expectations
@@ -47,6 +51,11 @@ module irz_tb_host (
   longint unsigned access_mark;
   int unsigned irq_edges;
   logic irq_q;
+
+  // armed events of the script
+  string event_kind[string];
+  addr_t event_key[string];
+  longint unsigned event_armed[string];
 
   // run settings
   int unsigned reset_cycles = 16;
@@ -185,6 +194,20 @@ module irz_tb_host (
     endcase
   endfunction
 
+  function automatic longint unsigned event_cycle(string name);
+    case (event_kind[name])
+      "rd": return rd_watch[event_key[name]];
+      "wr": return wr_watch[event_key[name]];
+      "rec": return record_aw_cycle[int'(event_key[name])];
+      default: return rd_error_cycle;
+    endcase
+  endfunction
+
+  function automatic bit event_seen(string name);
+    longint unsigned at = event_cycle(name);
+    return at != 0 && at >= event_armed[name];
+  endfunction
+
   // record consumption
 
   function automatic string record_field(int word, logic [31:0] diff);
@@ -233,8 +256,10 @@ module irz_tb_host (
     end
 
     // a record with a second permitted outcome is taken as that outcome when it matches it
-    if (other_record.exists(key) && ((got ^ other_record[key]) & other_mask[key]) == '0 &&
-        ((got ^ expect_record[key]) & expect_mask[key]) != '0) begin
+    if (other_record.exists(
+            key
+        ) && ((got ^ other_record[key]) & other_mask[key]) == '0 &&
+            ((got ^ expect_record[key]) & expect_mask[key]) != '0) begin
       took_other[key] = 1'b1;
       $display("record queue=%0d index=%0d took its second permitted outcome", queue, index);
       return;
@@ -392,6 +417,30 @@ module irz_tb_host (
         consuming = 1'b0;
       end
       "delay": repeat (dec(t[1])) @(posedge clk_i);
+      "arm": begin
+        if (t.size() < 3) fail("arm needs a name and an event");
+        if (!(t[2] inside {"rd", "wr", "rec", "rderr"})) fail($sformatf("unknown event %s", t[2]));
+        event_kind[t[1]]  = t[2];
+        event_key[t[1]]   = (t.size() > 3) ? addr_t'(hex(t[3])) : '0;
+        event_armed[t[1]] = cycle + 1;
+        if (t[2] == "rd") rd_watch[beat_of(event_key[t[1]])] = 0;
+        if (t[2] == "wr") wr_watch[beat_of(event_key[t[1]])] = 0;
+        if (t[2] inside {"rd", "wr"}) event_key[t[1]] = beat_of(event_key[t[1]]);
+      end
+      "wait_event": begin
+        longint unsigned limit = (t.size() > 3) ? longint'(dec(t[3])) : 200000;
+        longint unsigned start = cycle;
+        if (!event_kind.exists(t[1])) fail($sformatf("event %s was never armed", t[1]));
+
+        // an event that never comes is not a failure here, because the race it sets up can
+        // end before it; the actions that follow still run under the watchdog
+        while (!event_seen(t[1]) && cycle - start < limit) @(posedge clk_i);
+        if (!event_seen(t[1])) begin
+          $display("event %s not seen within %0d cycles", t[1], limit);
+        end else begin
+          while (cycle < event_cycle(t[1]) + longint'(dec(t[2]))) @(posedge clk_i);
+        end
+      end
       "rd_err", "rd_decerr": begin
         addr_t addr = beat_of(addr_t'(hex(t[1])));
         rd_err_count[addr] = (t.size() > 2) ? dec(t[2]) : Forever;
@@ -457,7 +506,8 @@ module irz_tb_host (
         $display("PERF %s cycles=%0d useful_beats=%0d ratio=%0.3f", t[1], cycles, useful, ratio);
         // a missed target fails the case only after the results are checked
         if (ratio * 100.0 < real'(dec(t[3]))) begin
-          perf_missed = $sformatf("perf %s: ratio %0.3f below target %0d%%", t[1], ratio, dec(t[3]));
+          perf_missed =
+              $sformatf("perf %s: ratio %0.3f below target %0d%%", t[1], ratio, dec(t[3]));
         end
       end
       "perf_busy", "perf_busy_aim": begin
@@ -565,6 +615,21 @@ module irz_tb_host (
           check.record = check.conditional ? record_key(int'(hex(t[4])), dec(t[5])) : 0;
           mem_checks.push_back(check);
         end
+        "mem_if": begin
+          mem_check_t check;
+          if (t.size() != 7) fail($sformatf("expect.txt: bad mem_if line %s", lines[i]));
+          check.addr = addr_t'(hex(t[1]));
+          check.data = hex(t[2]);
+          check.mask = axi_strb_t'(hex(t[3]));
+          check.line = lines[i];
+
+          // checked only when the bits of the guard beat under its mask hold the given value
+          check.guarded = 1'b1;
+          check.guard_addr = addr_t'(hex(t[4]));
+          check.guard_data = hex(t[5]);
+          check.guard_mask = hex(t[6]);
+          mem_checks.push_back(check);
+        end
         "records_total": expect_total[int'(hex(t[1]))] = dec(t[2]);
         "record_follows": follows_other[record_key(int'(hex(t[1])), dec(t[2]))] = 1'b1;
         default: fail($sformatf("expect.txt: unknown line %s", lines[i]));
@@ -573,6 +638,8 @@ module irz_tb_host (
   endtask
 
   task automatic final_checks();
+    int unsigned guards_held = 0;
+    int unsigned guards_open = 0;
     foreach (expect_record[key]) begin
       int unsigned queue = int'(key >> 32);
       int unsigned index = int'(key[31:0]);
@@ -597,6 +664,15 @@ module irz_tb_host (
       beat_t got = mem_read(mem_checks[i].addr);
       beat_t bytes;
       if (mem_checks[i].conditional && took_other.exists(mem_checks[i].record)) continue;
+      if (mem_checks[i].guarded) begin
+        if (((mem_read(
+                mem_checks[i].guard_addr
+            ) ^ mem_checks[i].guard_data) & mem_checks[i].guard_mask) != '0) begin
+          guards_open++;
+          continue;
+        end
+        guards_held++;
+      end
       for (int b = 0; b < int'(AxiStrbW); b++) bytes[8*b+:8] = {8{mem_checks[i].mask[b]}};
       if (((got ^ mem_checks[i].data) & bytes) != 0) begin
         int first = 0;
@@ -612,6 +688,9 @@ module irz_tb_host (
              mem_checks[i].mask
              ));
       end
+    end
+    if (guards_held + guards_open != 0) begin
+      $display("guarded beats checked %0d, left unchecked %0d", guards_held, guards_open);
     end
   endtask
 

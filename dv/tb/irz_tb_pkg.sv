@@ -60,6 +60,13 @@ package irz_tb_pkg;
   bit record_error_seen[addr_t];
   longint unsigned record_b_cycle[addr_t];
 
+  // events that a script can wait for: the last R or W handshake of a watched beat, the last R
+  // beat with an error response and the last record AW of each queue
+  longint unsigned rd_watch[addr_t];
+  longint unsigned wr_watch[addr_t];
+  longint unsigned rd_error_cycle;
+  longint unsigned record_aw_cycle[Queues];
+
   function automatic addr_t beat_of(addr_t addr);
     return addr & ~(addr_t'(BeatBytes) - addr_t'(1));
   endfunction
@@ -116,6 +123,16 @@ package irz_tb_pkg;
     return 1'b0;
   endfunction
 
+  function automatic int record_queue(addr_t addr);
+    for (int q = 0; q < int'(Queues); q++) begin
+      if (ring_size[q] != 0 && addr >= beat_of(
+              ring_base[q]
+          ) && addr < ring_base[q] + addr_t'(RecordBytes * ring_size[q]))
+        return q;
+    end
+    return -1;
+  endfunction
+
   // text helpers
 
   function automatic void split(string line, ref string tokens[$]);
@@ -123,7 +140,7 @@ package irz_tb_pkg;
     tokens.delete();
     for (int i = 0; i < line.len(); i++) begin
       byte c = line.getc(i);
-      bit space = c == " " || c == "\t" || c == "\n" || c == "\r";
+      bit  space = c == " " || c == "\t" || c == "\n" || c == "\r";
       if (start < 0) begin
         if (space) continue;
         if (c == "#" && tokens.size() == 0) return;
