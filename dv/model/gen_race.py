@@ -108,7 +108,8 @@ class Race(Stress):
             if count == 0:
                 self.discard(kind)
                 return None
-            d.cap = int(rng.integers(0, count))
+            # the output regions were sized for the drawn cap, so the new cap stays within it
+            d.cap = int(rng.integers(0, min(count, d.cap + 1)))
             beat = max(writes)
             event, key, delays = "wr", beat, (0, 250)
         elif cause == "read_error":
@@ -253,6 +254,7 @@ class Race(Stress):
         if cause == "read_error":
             self.error_kinds.add(kind)
         self.note(cause)
+        case.notes.append("race %x %d %s %s delay %d" % (q, record, cause, kind, delay))
         return True
 
     # an abort of a queue whose command is finishing
@@ -306,6 +308,9 @@ class Race(Stress):
         case.abort(q)
         self.wait(q)
         self.note("finish_record" if at_record else "finish_write")
+        case.notes.append("race %x %d %s %s delay %d" % (
+            q, start + int(at_record), "finish_record" if at_record else "finish_write", chain[0][0],
+            delay))
         return True
 
     # a reset with commands running on several queues and a record in flight
