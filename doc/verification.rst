@@ -334,10 +334,10 @@ Directed cases written from the interface specification sit in ``dv/tests/cases`
 by the reference model are written to ``build/cases`` at test time. Both are listed in
 ``dv/tests/top_tests.txt``, and the performance cases in ``dv/tests/perf_tests.txt``.
 
-CI runs a fixed set of 178 of these tests, named in ``dv/tests/ci_tests.txt`` (``make test``).
+CI runs a fixed set of 180 of these tests, named in ``dv/tests/ci_tests.txt`` (``make test``).
 The set is chosen so that it still runs every command in every type, every status that can reach a
 record, every reset case, the covering test of every design review row that runs at the top level,
-and every cover point below. The other 355 lines of ``top_tests.txt`` and the 26 tests at the
+and every cover point below. The other 381 lines of ``top_tests.txt`` and the 26 tests at the
 reduced configuration run in ``make regress``, and the 21 long cases of ``perf_tests.txt`` outside
 the set in ``make perf``. Neither of the two runs in CI.
 
@@ -392,9 +392,10 @@ the set in ``make perf``. Neither of the two runs in CI.
    * - stalls, memory without latency, bursts without interleaving and slow write responses
      - 9
      - the other ``*_stall*``, ``*_fastmem``, ``*_nointerleave`` and ``*_slowwrite`` forms
-   * - command streams ``stream_mixed_a``, ``stream_errors_a`` and ``stream_aborts_a``
-     - 3
-     - ``stream_mixed_b``
+   * - command streams ``stream_mixed_a``, ``stream_errors_a`` and ``stream_aborts_a``, and the
+       timed race streams ``race_amber`` and ``race_slate``
+     - 5
+     - ``stream_mixed_b`` and the other ``race_*`` streams
    * - the three performance targets, which fail ``make test`` below their requirements (R6 to R9,
        R13, R17)
      - 3
