@@ -238,7 +238,9 @@ Weaknesses
        400 cycles of latency in its testbench. No target covers this direction.
    * - Vector unit and SPMM gather on read errors
      - After a read error response the vector unit and the dense B gather stop and wait for the kill
-       that always follows, holding idle low. A read error without a kill would hang them.
+       that always follows, holding idle low. A read error without a kill would hang them. The timed
+       race streams end every command kind after a must-read error, with and without an abort
+       beside it, within the completion bound.
    * - Long DOT and AXPY cases
      - DOT of 2^20 + 3 elements runs about 3.1 million cycles (24 minutes of simulation), so it and
        the FP64, FP32 and BF16 AXPY cases of that length run in ``make perf``, outside CI. CI runs the
@@ -246,11 +248,13 @@ Weaknesses
    * - Read errors and aborts in the command streams
      - The streams of ``dv/model/gen_stream.py`` place SLVERR and DECERR only on beats that every run
        of the command must read, and abort only queues whose descriptors are all pending. The stress
-       streams of ``dv/model/gen_stress.py`` (16 cases in ``make regress``) add errors on may-read
-       beats and aborts of running commands, but their seeds are chosen so that an abort never races
-       a command that ends in OVERFLOW or an error, and their resets cut off only commands posted
-       after every queue has drained. Resets with commands running are covered by the directed
-       ``reset_mid_*`` cases.
+       streams of ``dv/model/gen_stress.py`` add errors on may-read beats and aborts of running
+       commands that end in OK. The timed race streams of ``dv/model/gen_race.py`` (12 cases in
+       ``make regress``, two of them in CI) time aborts against OVERFLOW, error responses,
+       BAD_DESCRIPTOR, BAD_ROWPTR, BAD_COLIDX and the end of OK commands by events at the ports,
+       and resets against a record in flight with commands on several queues. The specification
+       does not give the cycle in which an abort takes effect, so an abort written before the
+       record's AW is seen is accepted with either outcome, however early it was written.
    * - Command processor proof scope
      - ``cmd_queue`` proves queues 0 and 1 with completion rings of at most 4 slots and leaves out the
        APB block, the descriptor RAM and the descriptor check. The weighted round robin order, halt

@@ -1035,6 +1035,11 @@ commands and errors on may-read beats, at lower rates.
 ``python3 gen_race.py --seeds first:last --out dir --list file``, run in ``dv/model``, writes further
 streams under the names ``race_s<seed>``, whose mix and memory timing are drawn from the seed.
 
+The 12 streams passed, each in 37 to 400 seconds of simulation with two simulations side by side.
+Across them the design took both outcomes of every race except the read error, where 29 of 30
+records kept READ_ERROR, and 150 guarded beats of commands cut off by a reset were found with their
+record in memory and checked.
+
 Command boundaries and reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -111,6 +111,9 @@ module irz_tb_axi_wr #(
                "wr port %0d: record beat at %h has WSTRB %h", Port, beat_addr, req_i.w.strb));
         end
         mem_write(beat_addr, req_i.w.data, req_i.w.strb);
+        if (writes[0].record) begin
+          record_w_cycle[beat_addr+((req_i.w.strb==RecordHigh)?addr_t'(32) : addr_t'(0))] = cycle;
+        end
         if (!writes[0].record && wr_watch.exists(beat_addr)) wr_watch[beat_addr] = cycle;
         if (last) begin
           automatic burst_t done = writes.pop_front();

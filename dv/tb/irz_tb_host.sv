@@ -56,6 +56,7 @@ module irz_tb_host (
   string event_kind[string];
   addr_t event_key[string];
   longint unsigned event_armed[string];
+  longint unsigned abort_cycle[Queues];
 
   // run settings
   int unsigned reset_cycles = 16;
@@ -297,6 +298,15 @@ module irz_tb_host (
         addr
     )] : 0;
 
+    // the distance from the queue's last abort write to the record's W beat, for the races
+    if (abort_cycle[queue] != 0 && record_w_cycle.exists(
+            addr
+        ) && record_w_cycle[addr] + 5000 > abort_cycle[queue] &&
+            abort_cycle[queue] + 5000 > record_w_cycle[addr]) begin
+      $display("record queue=%0d index=%0d status=%0d W at %0d cycles from the abort write", queue,
+               records_seen[queue], status,
+               longint'(record_w_cycle[addr]) - longint'(abort_cycle[queue]));
+    end
     check_record(queue, records_seen[queue], record);
     records_seen[queue]++;
 
@@ -392,6 +402,7 @@ module irz_tb_host (
         bus_get(1'b1);
         reg_write(queue_reg(queue, QRegControl),
                   (t[0] == "abort") ? 32'd1 << QControlAbortBit : 32'd1 << QControlResumeBit, 0);
+        if (t[0] == "abort") abort_cycle[queue] = cycle;
         bus_put();
       end
       "wait_records": begin

@@ -66,6 +66,7 @@ package irz_tb_pkg;
   longint unsigned wr_watch[addr_t];
   longint unsigned rd_error_cycle;
   longint unsigned record_aw_cycle[Queues];
+  longint unsigned record_w_cycle[addr_t];
 
   function automatic addr_t beat_of(addr_t addr);
     return addr & ~(addr_t'(BeatBytes) - addr_t'(1));
