@@ -251,8 +251,6 @@ class Race(Stress):
         self.wait(q)
         if outcome.status != OVERFLOW:
             self.uncertain_error = True
-        if cause == "read_error":
-            self.error_kinds.add(kind)
         self.note(cause)
         case.notes.append("race %x %d %s %s delay %d" % (q, record, cause, kind, delay))
         return True
@@ -516,6 +514,7 @@ class Race(Stress):
         self.final_checks()
         case.notes.append("timed races " + " ".join(
             "%s=%d" % item for item in sorted(self.race_tally.items())))
+        case.notes.append("must-read errors without an abort on " + " ".join(sorted(self.error_kinds)))
         return case
 
 
