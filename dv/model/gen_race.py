@@ -7,10 +7,10 @@ import numpy as np
 from gen_stream import GRANULE, KINDS, QUEUES, TYPES
 from gen_stress import Stress, StressProfile
 from irz_case import Q_SEQ, Q_STATUS, REG_ERR_STATUS, REG_IRQ_STATUS, align_up, queue_reg
-from irz_memory import BEAT, beats_of
-from irz_model import (ABORTED, ALL_OPCODES, BAD_COLIDX, BAD_DESCRIPTOR, BAD_ROWPTR, CONVERT, DOT,
-                       FLAG_TO_CSR, OK, OVERFLOW, READ_ERROR, SPGEMM, SYMBOLIC, WRITE_ERROR,
-                       Engine, Outcome, QueueState, ceil4, descriptor_faults, output_regions)
+from irz_memory import BEAT
+from irz_model import (ABORTED, ALL_OPCODES, BAD_COLIDX, BAD_DESCRIPTOR, BAD_ROWPTR, CONVERT,
+                       FLAG_TO_CSR, OK, OVERFLOW, READ_ERROR, SYMBOLIC, WRITE_ERROR, Outcome,
+                       QueueState, ceil4, descriptor_faults, output_regions)
 from irz_numeric import TYPE_NAMES
 
 CAUSES = ("overflow", "read_error", "write_error", "bad_descriptor", "bad_meta")
