@@ -942,7 +942,9 @@ The specification does not give the cycle in which a Q_CONTROL write takes effec
 accepts either outcome of an abort written before the record's AW is seen, however early. A record
 that keeps its status halts the queue, and the abort clears the halt again, so both outcomes leave
 the queue in the same state, and ERR_STATUS is not checked at the end of a stream while it depends
-on which outcome was taken.
+on which outcome was taken. For every record whose W beat lies within 5,000 cycles of an abort of
+its queue, the host prints the distance from the abort write to that beat, so the outcome of each
+race can be set against its timing.
 
 ``dv/model/gen_race.py`` writes streams that time these races by events at the ports instead of by
 delays from the doorbell. It uses the commands, queues and checks of the stress streams. The
