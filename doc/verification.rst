@@ -958,7 +958,7 @@ of cycles after it (``wait_event``):
 * write error: SLVERR on an output beat, abort 0 to 199 cycles after its W handshake;
 * BAD_DESCRIPTOR: one field spoiled (opcode, type, a dimension or an alignment), abort 0 to 39
   cycles after the record AW of an OK command ahead of it in the queue, or 0 to 59 cycles after the
-  doorbell;
+  last doorbell of the queue;
 * BAD_ROWPTR or BAD_COLIDX: a column index out of range or a last row pointer entry above the
   count, in A or in the CSR source, abort 0 to 119 cycles after the R handshake of that beat;
 * a finishing command: an OK command with one or two OK commands behind it (half of them a DOT of
@@ -966,8 +966,9 @@ of cycles after it (``wait_event``):
   0 to 39 cycles after its record AW;
 * reset: one or two commands posted on each of three to five queues, the first a short DOT, and on
   about 60% of the resets a disabled queue with one to three descriptors aborted just before.
-  ``rst_ni`` is pulled low 0 to 99 cycles after the record AW of the first queue, with write
-  responses returning 40 to 80 cycles after the last W beat.
+  ``rst_ni`` is pulled low 0 to 99 cycles after the record AW of the first queue. With the default
+  write memory a B response comes 40 to 80 cycles after its last W beat, so the record is often
+  still in flight.
 
 Each race is preceded by zero to two commands on other queues. A victim that ends in an error,
 OVERFLOW or BAD_DESCRIPTOR has an OK command ahead of it in about a third of the races and up to
