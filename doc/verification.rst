@@ -1038,10 +1038,13 @@ commands and errors on may-read beats, at lower rates.
 ``python3 gen_race.py --seeds first:last --out dir --list file``, run in ``dv/model``, writes further
 streams under the names ``race_s<seed>``, whose mix and memory timing are drawn from the seed.
 
-The 12 streams passed, each in 37 to 400 seconds of simulation with two simulations side by side.
-Across them the design took both outcomes of every race except the read error, where 29 of 30
-records kept READ_ERROR, and 150 guarded beats of commands cut off by a reset were found with their
-record in memory and checked.
+The 12 streams passed, each in 22 to 222 seconds of simulation with four simulations side by side.
+The design took both outcomes of every race. A record that kept OK or OVERFLOW had its W beat at
+most 4 cycles after the abort write, and one that became ABORTED at least 10 cycles after it. An
+error status was kept by 22 records whose W beat came 42 to 1,412 cycles after the abort write,
+because the design does not turn a command that has met an error into ABORTED while it drains (see
+the known issues). Across the resets, 150 guarded beats were found with their record in memory and
+checked.
 
 Command boundaries and reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
