@@ -1040,7 +1040,7 @@ streams under the names ``race_s<seed>``, whose mix and memory timing are drawn 
 
 The 12 streams passed, each in 22 to 222 seconds of simulation with four simulations side by side.
 The design took both outcomes of every race. A record that kept OK or OVERFLOW had its W beat at
-most 4 cycles after the abort write, and one that became ABORTED at least 10 cycles after it. An
+least 4 cycles before the abort write, and one that became ABORTED at least 10 cycles after it. An
 error status was kept by 22 records whose W beat came 42 to 1,412 cycles after the abort write,
 because the design does not turn a command that has met an error into ABORTED while it drains (see
 the known issues). Across the resets, 150 guarded beats were found with their record in memory and
