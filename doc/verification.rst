@@ -1045,9 +1045,9 @@ error status was kept by 22 records whose W beat came 42 to 1,412 cycles after t
 because the design does not turn a command that has met an error into ABORTED while it drains (see
 the known issues). Across the resets, 150 guarded beats were found with their record in memory and
 checked.
-111 further streams (``race_s8300`` to ``race_s8411``) passed on the same testbench before the
-abort distance report was added, with 2,862 guarded beats checked, and READ_ERROR kept in 190 of 196
-read error races.
+111 further streams (``race_s8300`` to ``race_s8411`` without ``race_s8408``, which was stopped)
+passed on the same testbench before the abort distance report was added, with 2,862 guarded beats
+checked, and READ_ERROR kept in 190 of 196 read error races.
 
 Command boundaries and reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
