@@ -406,8 +406,11 @@ ABORTED without starting. Then every pending descriptor of the
 queue completes as ABORTED, in ring order, without being run and without any memory access other than
 its record. The queue then leaves ABORTING, its halt is cleared, and it is ENABLED or DISABLED by
 Q_ENABLE. Commands of other queues are not affected, other than waiting while the aborted command drains.
-An abort written while the queue's command is about to complete can find its record already issued.
-That command then keeps its own status, and which of the two outcomes occurs for such a race is free.
+A command that has already stopped on an error (READ_ERROR, WRITE_ERROR, BOUNDS, BAD_ROWPTR,
+BAD_COLIDX) and is draining when the abort arrives keeps its error status, because the error decided
+its outcome first. An abort written while the queue's command is about to complete, or within a few
+cycles of the error response that stops it, can find its outcome already decided. That command then
+keeps its own status, and which of the two outcomes occurs for such a race is free.
 
 Arbitration
 ~~~~~~~~~~~

@@ -246,15 +246,13 @@ Weaknesses
        does not give the cycle in which an abort takes effect, so an abort written before the
        record's AW is seen is accepted with either outcome, however early it was written.
    * - Abort of a command that has met an error
-     - The specification kills a running command whose record has not been issued and completes it
-       as ABORTED, and leaves the outcome free only when the abort finds the record already issued.
-       The design keeps READ_ERROR, WRITE_ERROR, BAD_ROWPTR or BAD_COLIDX when the abort arrives
-       while the command drains after the error. In the timed race streams 22 such records had their
-       W beat 42 to 1,412 cycles after the abort write, for example ``race_onyx`` (seed 8209), queue
-       3, record 9, an SPMM whose SLVERR beat came 22 cycles before the abort, READ_ERROR with its W
-       beat 1,412 cycles after the abort. The specification gives no cycle in which an abort takes
-       effect, so the checker accepts both outcomes. Either the specification states that an error
-       met before the abort keeps its status, or the design reports ABORTED.
+     - A command that has stopped on an error keeps its error status when an abort arrives during its
+       drain (doc/interface.rst, Abort), as the timed race streams show: 22 records kept READ_ERROR,
+       WRITE_ERROR, BAD_ROWPTR or BAD_COLIDX with their W beat 42 to 1,412 cycles after the abort
+       write (for example ``race_onyx``, seed 8209, queue 3, record 9). The specification gives no
+       cycle in which an abort takes effect, so the checker accepts both outcomes for every abort
+       written before the record's AW, and does not yet require the error status where the error
+       response came well before the abort.
    * - Command processor proof scope
      - ``cmd_queue`` proves queues 0 and 1 with completion rings of at most 4 slots and leaves out the
        APB block, the descriptor RAM and the descriptor check. The weighted round robin order, halt
