@@ -56,10 +56,10 @@ Targets
        are bit-exact. SPMM throughput, under Weaknesses, gives the limits.
    * - CONVERT CSR to BCSR4, at least one nonzero per cycle
      - Met by a small margin: 1.021 in FP32 (328,599 cycles, ``make test``, test
-       ``convert_perf_fp32_8192``), and 1.004 in FP64 (``make perf``, ``convert_perf_fp64_8192``,
-       measured before the unit boundary registers were added). Every write is a
-       single-beat burst at about 0.5 beats per cycle per port, so the figure holds only while write
-       responses return within about 250 cycles (128 bursts outstanding per port).
+       ``convert_perf_fp32_8192``), and 1.004 in FP64 (334,331 cycles, ``make perf``,
+       ``convert_perf_fp64_8192``). Every write is a single-beat burst at about 0.5 beats per cycle
+       per port, so the figure holds only while write responses return within about 250 cycles (128
+       bursts outstanding per port).
 
 Weaknesses
 ----------
