@@ -116,11 +116,11 @@ Each figure names the make target that measured it. Targets are those of the req
 | CONVERT CSR to BCSR4, FP32, SPMV matrix (335,544 nonzeros), nonzeros per cycle | 1.021 (328,599 cycles) | at least 1 | `make test` (test `convert_perf_fp32_8192`) |
 | CONVERT CSR to BCSR4, FP64, same matrix | 1.004 (334,331 cycles) | reported beside the FP32 figure | `make perf` (test `convert_perf_fp64_8192`) |
 | AXPY FP32, 2^20 + 3 elements, elements per cycle | 15.8 (66,355 cycles) | one beat of x and y per cycle (16) | `make perf` (test `axpy_fp32_1048579`) |
-| DOT FP32, 2^20 + 3 elements, elements per cycle | 0.333 (3,146,232 cycles) | the sum path (one per 3 cycles) | `make perf` (test `dot_perf_fp32_1048579`) |
+| DOT FP32, 2^20 + 3 elements, elements per cycle | 0.333 (3,146,321 cycles) | the sum path (one per 3 cycles) | `make perf` (test `dot_perf_fp32_1048579`) |
 | SPMM FP32, 4,096 square from scipy.sparse.random at density 0.5% (80,928 blocks), ncols = ldb = ldc = 128, beta 0, block units busy (PERF_BUSY / 4 PERF_CYCLES) | 23.2% (2,791,191 cycles, 0.928 block products per cycle) | aim of 70%, not a requirement | `make perf` (test `spmm_perf_fp32_4096`) |
 | SPMM FP32, same A, ncols = ldb = ldc = 64, block units busy | 20.5% (1,582,938 cycles, 0.818 block products per cycle) | aim of 70% | `make perf` (test `spmm_perf_fp32_4096_ldb64`) |
 | SPMM FP32, same A, ncols = ldb = ldc = 16, block units busy | 6.2% (1,306,869 cycles, 0.248 block products per cycle) | aim of 70% | `make perf` (test `spmm_perf_fp32_4096_n16`) |
-| top-level simulation speed on `spmv_perf_fp32_8192` | about 1,570 cycles per second, measured while the eight cores ran at a load average of about 10, which can lower it (2,470 on an earlier design, before the gather directory kept its flops per line) | at least 2,000 | `make perf` |
+| top-level simulation speed on `spmv_perf_fp32_8192` | about 1,770 cycles per second with the eight cores at a load average of 8, and 1,570 at 10, so the figure of an idle machine is not known (2,470 on an earlier design, before the gather directory kept its flops per line) | at least 2,000 | `make perf` |
 | self-checking tests of `make test`: nineteen unit testbenches (320 tests), the model self-check and case generation, and the CI set of 178 top-level cases (three of them the targets above), against the reference model | 500 passed, 0 failed | all pass | `make test` |
 | the other top-level cases: 371 at the default configuration and 26 at `IrzTestCfg` | 361 passed, 0 failed, in a run before the 21 SPMM cases and 16 stress streams were added; those were run alone and passed, and the whole target has not been run since | all pass | `make regress` |
 | mutants (40 rows over seventeen units), each a run of its catching test against one build per testbench that holds every row of it behind a run-time select | 37 killed, 1 proved equivalent by eqy, 2 survivors waived with their reasons | every row killed or justified, at most two waived | `make mutants` |
