@@ -210,12 +210,11 @@ endif
 # layout of every unit at irz_pkg::IrzLayoutCfg, one run after another, smallest unit first; a unit
 # is named by its module without the irz_ prefix, PNR_TOP_<unit> names a module whose name differs,
 # and PNR_BLOCKS_<unit> lists the children that are laid out first and then placed in the unit as
-# macros, from the abstract (lef and liberty at WC and BC) that each block run writes at its end; a
-# block holds no blocks, because a parent's grid reaches its children on M7 only;
+# macros, from the abstract (lef and liberty at WC and BC) that each block run writes at its end;
 # slang takes the struct parameter Cfg from the top-level override, and a module without Cfg ignores it
 PNR_CFG ?= irz_pkg::IrzLayoutCfg
 PNR_CORES ?= 3
-PNR_UNITS := spmm_src out_value_queue out_asm wr_engine_port wr_engine \
+PNR_UNITS := glue spmm_src out_value_queue out_asm wr_engine_port wr_engine \
              spmv_idx_buf spmv_unit_issue spmv_unit \
              cmd_queue cmd_check cmd_proc \
              spmm_gather_pack_row spmm_gather_pack_emit spmm_gather_addr spmm_gather \
@@ -238,17 +237,32 @@ PNR_BLOCKS_meta_fetch := gemm_scan_win gemm_scan_req gemm_scan_tag gemm_scan_wal
                          gemm_scan_bfetch_rowptr gemm_scan_bfetch_colidx gemm_scan_bfetch_fill \
                          gemm_merge_load gemm_merge_out gemm_merge_walk gemm_merge_emit gemm_merge_rows \
                          meta_rowptr meta_colidx
+PNR_BLOCKS_spmv_path := spmv_unit spmv_gather scale
+PNR_BLOCKS_spgemm_top := cmd_proc rd_engine wr_engine meta_fetch bcache gemm_feed accum out_asm \
+                         spmv_path block_array spmm_src spmm_gather convert vec_unit
 PNR_BLOCK_UNITS := $(sort $(foreach blocks,$(filter PNR_BLOCKS_%,$(.VARIABLES)),$($(blocks))))
 
 pnr_top = $(or $(PNR_TOP_$(1)),irz_$(1))
-pnr_list = $(firstword $(wildcard rtl/*/$(call pnr_top,$(1)).f) \
-             $(shell grep -l -x -F '$(wildcard rtl/*/$(call pnr_top,$(1)).sv)' rtl/common.f rtl/*/*.f))
+pnr_list = $(or $(PNR_LIST_$(1)),$(firstword $(wildcard rtl/*/$(call pnr_top,$(1)).f) \
+             $(shell grep -l -x -F '$(wildcard rtl/*/$(call pnr_top,$(1)).sv)' rtl/common.f rtl/*/*.f)))
 pnr_result = $(abspath $(BUILD)/pnr-$(1))/results/asap7/$(call pnr_top,$(1))/base
 pnr_block_files = $(foreach block,$(PNR_BLOCKS_$(1)),$(call pnr_result,$(block))/$(call pnr_top,$(block))$(2))
 
-# a block keeps the platform grid and routes up to M6, so that the M7 straps of its parent cross it
-pnr_block_args = $(if $(filter $(1),$(PNR_BLOCK_UNITS)),MAX_ROUTING_LAYER=M6) \
-  $(if $(PNR_BLOCKS_$(1)),PDN_TCL=$(abspath syn/pdn_parent.tcl) \
+# each level of blocks takes the next routing layer up: a run without blocks routes up to M6 under
+# the platform grid, the top up to M9, and every other run one layer below its parent, so that the
+# parent crosses it on the layers above; a run's own blocks sit one or more layers lower, and its
+# grid (syn/pdn_parent.tcl) adds straps from M7 up to its top layer, which carries its power pins
+PNR_PARENTS = $(patsubst PNR_BLOCKS_%,%,$(filter PNR_BLOCKS_%,$(.VARIABLES)))
+pnr_parent = $(firstword $(foreach parent,$(PNR_PARENTS),$(if $(filter $(1),$(PNR_BLOCKS_$(parent))),$(parent))))
+pnr_below = $(if $(filter M9,$(1)),M8,$(if $(filter M8,$(1)),M7,M6))
+pnr_layer = $(or $(PNR_LAYER_$(1)),$(if $(PNR_BLOCKS_$(1)),$(if $(call pnr_parent,$(1)),$(call pnr_below,$(call pnr_layer,$(call pnr_parent,$(1)))),M9),M6))
+
+# a parent keeps a channel of twice the halo between its blocks (syn/floorplan_parent.tcl sizes its
+# core), because its nets reach pins on every side of them
+PNR_HALO ?= 10 10
+pnr_block_args = MAX_ROUTING_LAYER=$(call pnr_layer,$(1)) \
+  $(if $(PNR_BLOCKS_$(1)),PDN_TCL=$(abspath syn/pdn_parent.tcl) PRE_FLOORPLAN_TCL=$(abspath syn/floorplan_parent.tcl) \
+    MACRO_PLACE_HALO="$(PNR_HALO)" \
     IRZ_BLOCK_LEFS="$(call pnr_block_files,$(1),.lef)" IRZ_BLOCK_WC_LIBS="$(call pnr_block_files,$(1),_WC.lib)" \
     IRZ_BLOCK_BC_LIBS="$(call pnr_block_files,$(1),_BC.lib)" IRZ_BLOCK_GDS="$(foreach block,$(PNR_BLOCKS_$(1)),$(call pnr_result,$(block))/6_final.gds)")
 pnr_flow = $(MAKE) -C $(FLOW_HOME) WORK_HOME=$(abspath $(BUILD)/pnr-$(1)) DESIGN_CONFIG=$(abspath syn/config.mk) \
@@ -277,6 +291,15 @@ PNR_FLOW_spmm_gather_pack_emit := $(PNR_PINS)
 PNR_FLOW_gemm_feed_job_queue := $(PNR_PINS)
 PNR_FLOW_bcache_deliver := $(PNR_PINS)
 
+# the top's own run holds its glue alone: every unit is cut out in synthesis (syn/glue_ports.tcl)
+# and its links become ports of the run, so the run routes up to the top's layer with no blocks;
+# its 3,894 cells bring out 5,267 ports, which take a die edge of about 100 um a side
+PNR_TOP_glue := irz_spgemm_top
+PNR_LIST_glue := rtl/irz_spgemm.f
+PNR_LAYER_glue := M9
+PNR_FLOW_glue := $(PNR_PINS) CORE_UTILIZATION=3 SYNTH_CANONICALIZE_TCL=$(abspath syn/glue_ports.tcl) \
+  IRZ_GLUE_UNITS="$(addprefix irz_,$(PNR_BLOCKS_spgemm_top))"
+
 pnr:
 	@[ -n "$(FLOW_HOME)" ] || { echo "FLOW_HOME is not set"; exit 1; }
 	@for unit in $(or $(UNIT),$(PNR_UNITS)); do \
@@ -298,6 +321,11 @@ pnr-one-%:
 	if [ -n "$(filter $*,$(PNR_BLOCK_UNITS))" ]; then \
 	  $(call pnr_flow,$*) IRZ_VERILOG_FILES="$$files" do-generate_abstract > $(BUILD)/pnr-$*/abstract.log 2>&1; \
 	fi
+
+# reruns flow targets in the folder of one run, for example STAGE="do-3_3_place_gp do-5_1_grt"
+pnr-stage-%:
+	@files="$$($(PYTHON) dv/run_tests.py --list-files rtl/common.f $(call pnr_list,$*))"; \
+	$(call pnr_flow,$*) IRZ_VERILOG_FILES="$$files" $(STAGE)
 
 # gate-level checks of irz_spgemm_top at the reduced configuration; the block array stays RTL,
 # because its four block units map to about 5.4 million cells, and the netlist names its black box

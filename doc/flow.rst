@@ -943,9 +943,10 @@ routing takes 7 to 11 GB for 30,000 to 40,000 cells, and a run of 60,000 cells t
 The flow sets ``Cfg`` through its top-level parameter override (``VERILOG_TOP_PARAMS``), which slang
 takes for a struct parameter, and a module without ``Cfg`` ignores it. ``PNR_PARAMS_<name>`` adds
 parameters that the parent sets to other values than the defaults. The RAM wrappers map to the same
-macros as in ``make synth``. The flow floorplans at 40% core utilization with a placement density of
-0.60 and a halo of 2 um around each macro, and repairs setup and hold at both corners after clock
-tree synthesis and again after global routing. ``PNR_FLOW_<name>`` holds the flow settings of one
+macros as in ``make synth``. The flow floorplans a run without blocks at 40% core utilization with a
+placement density of 0.60 and a halo of 2 um around each RAM macro, and repairs setup and hold at both
+corners after clock tree synthesis and again after global routing. A run with blocks is floorplanned
+as described under Levels of blocks, below. ``PNR_FLOW_<name>`` holds the flow settings of one
 run, such as pins one track apart (``PLACE_PINS_ARGS``) for a block whose pins the die edge at 40%
 cannot hold, or a lower utilization.
 
@@ -1004,8 +1005,8 @@ model at each corner (``<module>.lef``, ``<module>_WC.lib``, ``<module>_BC.lib``
 database and its extracted parasitics. The parent run adds the abstracts to ``ADDITIONAL_LEFS``, the
 models to ``WC_LIB_FILES`` and ``BC_LIB_FILES``, and the final layouts to ``ADDITIONAL_GDS``
 (``IRZ_BLOCK_*`` in ``syn/config.mk``). A parent run fails at its start when a block's abstract is
-missing. A block holds no blocks of its own, because its parent's grid reaches it only on M7, so the
-metadata fetcher takes the children of its row scan and k-merge as its blocks.
+missing. A block can hold blocks of its own (Levels of blocks, below). The metadata fetcher takes
+the children of its row scan and k-merge as its blocks directly, which keeps it to one level.
 
 Synthesis elaborates the blocks with the rest of the parent, and ``syn/block_cells.tcl`` then reads
 their slow models and retypes each instance of a block to the cell of its abstract, after the
@@ -1017,12 +1018,8 @@ blocks, from an abstract taken from a queue's floorplan (63,920 cells after synt
 cells included), and synthesis alone on the write engine with its two ports (19,885 cells). No parent
 has been laid out to the end.
 
-A block keeps the platform's power grid, whose straps and pins end on M6, and is routed up to M6
-(``MAX_ROUTING_LAYER``). The grid of a parent (``syn/pdn_parent.tcl``) is the platform's with M7
-straps added, which cross every block and connect to its M6 straps, and it ties the M4 pins of the RAM
-macros to M5, as the platform grid does. A grid for blocks that stopped at M5 was tried first, and
-the flow's power grid check found the cells in the last 2 um of every row of the write port without
-a path to VDD (Layout results, below).
+``make pnr-stage-<name> STAGE="<targets>"`` reruns targets of the OpenROAD flow in the folder of one
+run, for example ``do-3_3_place_gp do-3_4_place_resized`` after a change of the placement settings.
 
 A block is chosen by module name, and one abstract serves every instance of that module in the
 parent. A child can therefore be a block only when all its instances in the parent have the same
@@ -1030,6 +1027,95 @@ parameters. The read clients (``Client``), the accumulator units (``Unit``), the
 scaling stage (``HasFp64``), the write ingress stages (``Port``) and the packers of the output
 assembler and of the CSR converter (``EntryBytes``, ``InBytes``, ``Region``) differ by parameter, so
 they stay in their parent's run.
+
+Levels of blocks
+~~~~~~~~~~~~~~~~
+
+A block can itself be a parent, and each level of blocks routes on its own layers. The abstract of a
+block obstructs every layer up to its top routing layer, so its parent's nets and straps cross it only
+on the layers above. A run without blocks routes up to M6 under the platform's power grid. The top
+(``spgemm_top``) routes up to M9, and every other run with blocks up to one layer below its own
+parent. The Makefile derives the layer from the ``PNR_BLOCKS_<name>`` lists (``pnr_layer``), and
+``PNR_LAYER_<name>`` overrides it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Top routing layer
+     - Straps added to the platform grid
+     - Its parent crosses it on
+   * - a run without blocks (``wr_engine_port``, ``spmm_src``)
+     - M6
+     - none
+     - M7 and the layers above that its parent routes
+   * - a unit of the SpMV path (``spmv_unit``, ``spmv_gather``, ``scale``)
+     - M7
+     - M7
+     - M8
+   * - a unit of the top with blocks, and the SpMV path
+     - M8
+     - M7, M8
+     - M9
+   * - the top
+     - M9
+     - M7, M8, M9
+     -
+
+The grid of a run with blocks (``syn/pdn_parent.tcl``) is the platform's with straps added on every
+layer from M7 up to the run's top layer, which also carries the run's power pins. Each block is
+connected from the strap layer just above its own power pins, and the RAM macros keep their M4 pins
+tied to M5, as in the platform grid. The M7 straps are 0.16 um wide in pairs 10.8 um apart, half the
+width and twice the pitch of the platform's M6 straps, to leave M7 to the signals that cross the
+blocks. The M8 and M9 straps are 0.32 um wide, 10.8 and 21.6 um apart. A grid for blocks that stopped
+at M5 was tried first, and the flow's power grid check found the cells in the last 2 um of every row
+of the write port without a path to VDD (Layout results, below).
+
+The core of a run with blocks is sized by ``syn/floorplan_parent.tcl`` before the flow's
+floorplan. It packs the blocks and RAM macros, each with its halo, in rows, tallest first, adds the
+run's own cells at ``CORE_UTILIZATION`` (40%), takes the aspect ratio between 0.5 and 2 that gives the
+smallest core, and adds 10% for the macro placer. It then sets the flow's utilization and aspect
+ratio to that core. A block therefore counts once, with its own die and its halo, and the die does
+not grow by 2.5 at each level. The halo of a parent's blocks is 10 um (``PNR_HALO``), which keeps a
+channel of 20 um between blocks and 10 um from the core edge, and the macro placer leaves no
+standard cell in it.
+
+The first run of the write engine around its two ports, with the earlier flow (routing up to M7, M7
+straps as wide as the M6 straps, 40% over all instances and a halo of 2 um), ended global placement
+after 31 routability iterations and 40 minutes with 36.6% of its routing tiles overflowed. The
+macro placer had put both ports against the bottom edge of a 285 um die, and the pin placer put
+3,900 of the 6,557 ports of the run on that edge, under the ports. Global routing of its placed
+database showed 347,787 overflows, almost all in tiles over the two blocks. Over a block only M7 is
+free, and M7 is vertical, so no net can cross a block horizontally. With the same placement, routing up to M8 left 77,174
+overflows and routing up to M9 7,630. The trials below each ran the floorplan and a global placement
+without the timing and routability modes, and then global routing with two congestion iterations on
+the placed database.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Write engine, same netlist
+     - Core (um)
+     - Global routing overflow
+     - Where
+   * - earlier flow, up to M7, after 31 routability iterations
+     - 283 x 283
+     - 347,787
+     - over the blocks, no horizontal capacity
+   * - core sized from the blocks, halo 10 um, thin M7 straps, up to M7
+     - 298 x 171
+     - 31,897
+     - over the blocks, nets that cross them horizontally
+   * - as above, up to M8 with M8 straps
+     - 298 x 171
+     - 4,318
+     - spread over the blocks, at their edges and outside on M2 to M8
+
+A run with blocks therefore needs two free layers over them, one in each direction, and the layer
+plan above gives them to every unit of the top. The SPMM source was laid out whole up to M7 before
+the levels were introduced, so it must be laid out again up to M6 before it can serve as a block. The units of the SpMV path keep only M7 over their
+blocks, because four levels (block, unit, SpMV path, top) need M6 to M9, and their runs are
+expected to need the channels to carry every horizontal crossing.
 
 Plan
 ~~~~
@@ -1051,16 +1137,16 @@ those of its blocks, and include its flop FIFOs and RAM wrappers.
      - Route
    * - ``irz_spgemm_top``, own logic
      - 3,911
-     - ``spgemm_top``
-     - every unit below and the block array
-     - 3,911
-     - waits for every unit and for blocks within blocks
+     - ``glue``
+     - none, every unit is cut out and its links are ports of the run
+     - 3,894
+     - whole, without the units (Parent runs of the SpMV path and the top, below)
    * - ``irz_spmv_path``, own logic
      - 9,370
      - ``spmv_path``
      - ``spmv_unit`` (4), ``spmv_gather``, ``scale``
      - about 10,300 with the row dispatch
-     - waits for the scaling stage and for blocks within blocks
+     - waits for the scaling stage
    * - ``irz_spmm_src``
      - 29,038
      - ``spmm_src``
@@ -1158,8 +1244,8 @@ those of its blocks, and include its flop FIFOs and RAM wrappers.
      - about 64,100
      - above the limit
 
-Within the limit, the plan holds 41 runs of 921,779 cells in all, about 31 hours one after another
-on three cores: the SPMM source whole, and the output assembler, the write engine, the SpMV unit,
+Within the limit, the plan holds 42 runs of 925,673 cells in all, about 31 hours one after another
+on three cores: the top's glue, the SPMM source whole, and the output assembler, the write engine, the SpMV unit,
 the command processor, the SPMM gather, the A feed, the B cache, the gather cache and the metadata
 fetcher with their blocks.
 
@@ -1187,56 +1273,53 @@ Parent runs of the SpMV path and the top
 The SpMV path's own run holds its reset stage, command register, row dispatch
 (``irz_spmv_dispatch``), the arbiters of the index requests and of the finished rows, and the
 connections between its children, about 10,300 cells. It places six blocks: the four SpMV units, the
-gather cache and the scaling stage. The top's own run holds the reset synchronizer, the reset stage
-of the glue and the multiplexers that route the shared links by opcode (3,911 cells), and places
-every unit and the block array as blocks.
+gather cache and the scaling stage, each laid out around blocks of its own and routed up to M7. The
+SpMV path routes up to M8, and the run waits for the scaling stage, which cannot be laid out yet.
 
-The flow cannot take either run yet. Every block of both runs except the SPMM source is laid out
-around blocks of its own, and the flow has one level of blocks. A block keeps the platform grid and
-routes up to M6, and its parent adds M7 straps and routes up to M7. A unit with blocks that is itself
-placed as a block therefore needs the SpMV path to add M8 straps over it, and the top, which places
-the SpMV path, M9 straps. ASAP7 has both layers (tracks 0.080 um apart), so each level can take the
-next layer up, but ``pnr_block_args`` and ``syn/pdn_parent.tcl`` give every block M6 and every parent
-M7.
-
-The die is the other limit. Every run is floorplanned at 40% utilization, and a block counts in its
-parent with its whole die, so each level of blocks multiplies the area by 2.5. The dies below follow
-from the synthesized areas at ``IrzLayoutCfg`` (the scaling stage at full size, because it has not
-been synthesized at the layout configuration), with halos left out.
+Sized as a parent's core is (Levels of blocks, above), from the synthesized areas at
+``IrzLayoutCfg`` and the scaling stage's die at 40% of its full-size area, the SpMV path comes to
+about 1.5 mm2 (1,230 um on a side). The same rule gives each SpMV unit about 51,500 um2 and the
+gather cache about 162,700 um2. Counted at 40% on every level, as the flow did before, the SpMV path
+came to about 3.05 mm2.
 
 .. list-table::
    :header-rows: 1
 
    * - Block
      - Area of cells and macros (um2)
-     - Die at 40% (um2)
-     - Side (um)
+     - Core (um2)
    * - ``irz_spmv_unit`` (one of four), around ``spmv_idx_buf`` (4,863) and ``spmv_unit_issue``
        (3,798)
      - 14,436
-     - 68,570
-     - 262
+     - about 51,500
    * - ``irz_spmv_gather``, around 16 banks (1,650 each) and two groups (2,170 each)
      - 34,773
-     - 202,025
-     - 449
+     - about 162,700
    * - ``irz_scale``, around its 40 lanes, packers, old C readers and y writer
      - about 141,650
-     - about 740,000
-     - about 860
+     - about 740,000 at 40%
 
-With about 1,500 um2 of its own logic, the SpMV path then needs a die of about 3.05 mm2 (1.75 mm on
-a side) for 235,700 um2 of cells and macros, 13 times their area. The block array alone, whose four
-block units hold 164,492 um2 each with their lanes, comes to about 10 mm2 by the same rule, so the
-top's die is more than 30 mm2. A parent whose area is mostly blocks can take a higher utilization
-(``CORE_UTILIZATION`` in its ``PNR_FLOW_<name>``). At 70% for every parent run, the SpMV path comes
-to about 1.0 mm2.
+The top with every unit as a block is beyond this machine. The block array alone, whose four block
+units hold 164,492 um2 each with their lanes, comes to several mm2, and a floorplan-only trial of a
+die 1,770 um square (the row dispatch alone with the earlier parent grid) took 1.56 GB and 3 min 33 s
+up to the power grid, most of it in the grid. Routing a die ten times that size with every unit as a
+block was not tried.
 
-A floorplan-only trial checked a die of that size. The row dispatch alone was floorplanned on a
-die of 1,770 um square with ``syn/pdn_parent.tcl``. Floorplan, tap cells (228,970) and power grid
-took 3 min 33 s and 1.56 GB at most, 2 min 28 s and all of that memory in the power grid. A die of
-the top's size holds ten times that area, and the power grid would need about 16 GB scaled by area,
-less where blocks cover the rows. Placement and routing were not tried on such a die.
+The top's own run (``make pnr UNIT=glue``) therefore lays out the glue alone. Synthesis elaborates
+the whole top at ``IrzLayoutCfg``, and ``syn/glue_ports.tcl`` then cuts out every unit of
+``PNR_BLOCKS_spgemm_top`` and turns each of its connections into a port of the run, named after the
+instance and the unit's port (``u_wr_engine.beat_i[12]``). A bit that passes from one port to another
+with no cell between them leaves the run, as do the units' clock pins and any input that no cell
+reads. The run keeps the reset synchronizer, the glue's reset stage, the gates that hold the AXI and
+APB handshakes low in reset and the multiplexers that route the shared links by opcode: 3,894 cells
+and 5,267 ports. It routes up to M9 on a core at 3% utilization, whose edge holds the ports one track
+apart, with the port delays of every other run.
+
+The run shows that the glue's logic meets timing at both corners, with a fifth of the period taken
+outside at each port, and that it places and routes with no violation. It does not show the length of
+the links between units, which the floorplan of the units sets, nor the links that pass through the
+top with no cell, nor the clock tree across the units, nor any crossing of a unit by a net of the top.
+Those need the top with every unit as a block, routed up to M9 over units that stop at M8.
 
 Port delays
 ~~~~~~~~~~~

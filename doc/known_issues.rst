@@ -13,9 +13,10 @@ Features not in this build
    * - Item
      - Reason
    * - ``make pnr``, ``make gate``
-     - Not complete. The layout plan in doc/flow.rst holds 41 runs within the limit at
+     - Not complete. The layout plan in doc/flow.rst holds 42 runs within the limit at
        ``IrzLayoutCfg``. Two have been laid out and meet every check: the write port (at its third
-       attempt) and irz_spmm_src, whole. The others, about 31 hours on three cores one after
+       attempt) and irz_spmm_src, whole, routed up to M7, so that it must run again up to M6 to serve as a
+       block of the top. The others, about 31 hours on three cores one after
        another, have not been run to the end. The netlist of the top at ``IrzTestCfg`` (5,127,559
        cells without the block array, ``make gate``) passed the top-level test ``spmv_hand_fp32_4x4``
        in Verilator (``make gate-test``) and the reset check in Icarus (``make gate-reset``), before
@@ -33,11 +34,16 @@ Features not in this build
        ``InBytes`` and ``Region`` (about 154,000 cells). The lane group of the vector unit (64,512
        cells without its lanes) and each block unit (about 64,100 without its lanes and issue stage)
        are above the limit in their own logic. Each needs an RTL change, such as the index as an
-       input port or a split of the parent, before it can be laid out here. The SpMV path and the
-       top's glue take these units as blocks and wait for them. Both also place blocks that hold
-       blocks, which the flow does not support yet (one grid layer per level, M8 and M9), and at 40%
-       utilization on every level their dies come to about 3 mm2 and more than 30 mm2 (doc/flow.rst,
-       Parent runs of the SpMV path and the top).
+       input port or a split of the parent, before it can be laid out here. The SpMV path takes the
+       scaling stage as a block and waits for it. The top's own run lays out its glue alone, with
+       the units' links as ports, so the links between units, the top's clock tree and the top's
+       crossings of the units are not laid out (doc/flow.rst, Parent runs of the SpMV path and the
+       top).
+   * - Units of the SpMV path with only M7 over their blocks
+     - The SpMV unit, the gather cache and the scaling stage route up to M7, one layer below the
+       SpMV path, so their nets cross their blocks only vertically. The write engine in that setting
+       left 31,897 global routing overflows after a plain global placement, against 4,318 with M8
+       added (doc/flow.rst, Levels of blocks). None of the three has been laid out.
 
 Targets
 -------

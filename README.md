@@ -185,14 +185,16 @@ and the connections between them, has no run of its own.
 outstanding write bursts, 4 staging words per SpMV context and a lookahead of 8) from syn/config.mk
 and syn/constraint.sdc. A unit of up to about 40,000 cells is laid out whole. A larger unit is laid
 out around its largest children, which are laid out first and placed in the unit as macros from
-their abstracts, so that the unit's own logic is placed and routed with them. Smaller RAM sizes are
+their abstracts, so that the unit's own logic is placed and routed with them. A block can hold
+blocks of its own, and each level routes one layer higher, from M6 for a run without blocks to M9 for
+the top, whose own run holds its glue alone with the units' links as ports. Smaller RAM sizes are
 not used, because a RAM of 4,096 bits or less becomes flops and the unit grows. The plan, with cells
 from synthesis at that configuration (doc/flow.rst, Layout):
 
 | unit | cells | blocks (instances, cells each) | cells of its own run | route |
 |---|---|---|---|---|
-| `irz_spgemm_top`, own logic | 3,911 | every unit below and the block array | 3,911 | waits for every unit and for blocks within blocks |
-| `irz_spmv_path`, own logic | 9,370 | `spmv_unit` (4), `spmv_gather`, `scale` | about 10,300 with the row dispatch | waits for the scaling stage and for blocks within blocks |
+| `irz_spgemm_top`, own logic | 3,911 | none, the units are cut out and their links are ports (`UNIT=glue`) | 3,894 | whole, without the units |
+| `irz_spmv_path`, own logic | 9,370 | `spmv_unit` (4), `spmv_gather`, `scale` | about 10,300 with the row dispatch | waits for the scaling stage |
 | `irz_spmm_src` | 29,038 | - | 29,038 | whole |
 | `irz_out_asm` | 51,538 | `out_value_queue` (20,143) | 30,914 | blocks |
 | `irz_wr_engine` | 60,737 | `wr_engine_port` (2, 20,516) | 19,705 | blocks |
