@@ -1110,6 +1110,15 @@ the placed database.
      - 298 x 171
      - 4,318
      - spread over the blocks, at their edges and outside on M2 to M8
+   * - as above, after the flow's global placement with its timing and routability modes, and 30
+       congestion iterations
+     - 298 x 171
+     - 67
+     - a few tiles, most at the edges of the blocks
+
+In the flow's own global placement of the last setting, 4.1% of the tiles overflowed after 21
+routability iterations, against 37.2% after 31 in the first run, and the step took 12 minutes
+instead of 40. The global routing of the last row took 37 minutes and 0.75 GB.
 
 A run with blocks therefore needs two free layers over them, one in each direction, and the layer
 plan above gives them to every unit of the top. The SPMM source was laid out whole up to M7 before

@@ -67,7 +67,10 @@ foreach macro [find_macros] {
   dict lappend blocks $pin_level [$master getName]
 }
 foreach pin_level [dict keys $blocks] {
-  set cells [lsort -unique [dict get $blocks $pin_level]]
+  set cells {}
+  foreach name [lsort -unique [dict get $blocks $pin_level]] {
+    lappend cells "^$name\$"
+  }
   define_pdn_grid -macro -cells $cells -halo {2.0 2.0 2.0 2.0} -voltage_domains {CORE} \
     -name block_grid_m$pin_level
   add_pdn_connect -grid block_grid_m$pin_level -layers [list M$pin_level M[expr { $pin_level + 1 }]]
