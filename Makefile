@@ -259,7 +259,7 @@ pnr_layer = $(or $(PNR_LAYER_$(1)),$(if $(PNR_BLOCKS_$(1)),$(if $(call pnr_paren
 
 # a parent keeps a channel of twice the halo between its blocks (syn/floorplan_parent.tcl sizes its
 # core), because its nets reach pins on every side of them
-PNR_HALO ?= 10 10
+PNR_HALO ?= 15 15
 pnr_block_args = MAX_ROUTING_LAYER=$(call pnr_layer,$(1)) \
   $(if $(PNR_BLOCKS_$(1)),PDN_TCL=$(abspath syn/pdn_parent.tcl) PRE_FLOORPLAN_TCL=$(abspath syn/floorplan_parent.tcl) \
     MACRO_PLACE_HALO="$(PNR_HALO)" \

@@ -1067,7 +1067,13 @@ layer from M7 up to the run's top layer, which also carries the run's power pins
 connected from the strap layer just above its own power pins, and the RAM macros keep their M4 pins
 tied to M5, as in the platform grid. The M7 straps are 0.16 um wide in pairs 10.8 um apart, half the
 width and twice the pitch of the platform's M6 straps, to leave M7 to the signals that cross the
-blocks. The M8 and M9 straps are 0.32 um wide, 10.8 and 21.6 um apart. A grid for blocks that stopped
+blocks. The M8 and M9 straps are 0.32 um wide, 10.8 and 21.6 um apart. ``define_pdn_grid`` matches
+its cell names as patterns, so each block's name is anchored, or the grid of the write engine
+would also take the write port. The grid was checked on two levels with the power grid step alone:
+an abstract of the write engine taken after its global placement (power pins on M8) and a write
+port (M6) placed side by side in a run up to M9. The M9 straps reach the engine's M8 pins with 224
+vias on each net and stop at its edges on M7 and M8, and the port takes 242 vias on VDD and 253 on
+VSS from the M7 straps, which pass over it with the M8 and M9 straps. A grid for blocks that stopped
 at M5 was tried first, and the flow's power grid check found the cells in the last 2 um of every row
 of the write port without a path to VDD (Layout results, below).
 
@@ -1076,9 +1082,9 @@ floorplan. It packs the blocks and RAM macros, each with its halo, in rows, tall
 run's own cells at ``CORE_UTILIZATION`` (40%), takes the aspect ratio between 0.5 and 2 that gives the
 smallest core, and adds 10% for the macro placer. It then sets the flow's utilization and aspect
 ratio to that core. A block therefore counts once, with its own die and its halo, and the die does
-not grow by 2.5 at each level. The halo of a parent's blocks is 10 um (``PNR_HALO``), which keeps a
-channel of 20 um between blocks and 10 um from the core edge, and the macro placer leaves no
-standard cell in it.
+not grow by 2.5 at each level. The halo of a parent's blocks is 15 um (``PNR_HALO``), which keeps a
+channel of 30 um between blocks and 15 um from the core edge, and the placer leaves no standard cell
+in it.
 
 The first run of the write engine around its two ports, with the earlier flow (routing up to M7, M7
 straps as wide as the M6 straps, 40% over all instances and a halo of 2 um), ended global placement
@@ -1115,10 +1121,24 @@ the placed database.
      - 298 x 171
      - 67
      - a few tiles, most at the edges of the blocks
+   * - as above, the flow's own global routing after clock tree synthesis (30 iterations)
+     - 298 x 171
+     - 77
+     - one spot between a block's corner and the die edge 11 um away
+   * - halo 15 um, up to M8
+     - 319 x 180
+     - 2
+     -
+   * - halo 20 um, up to M8
+     - 339 x 190
+     - 23
+     -
 
 In the flow's own global placement of the last setting, 4.1% of the tiles overflowed after 21
 routability iterations, against 37.2% after 31 in the first run, and the step took 12 minutes
-instead of 40. The global routing of the last row took 37 minutes and 0.75 GB.
+instead of 40. The flow's own global routing with the halo of 10 um stopped with 77 overflows left
+(``GRT-0116``) after 32 minutes at 1.3 GB, all of them where a port's corner comes within 11 um of
+the die edge. The halo is therefore 15 um.
 
 A run with blocks therefore needs two free layers over them, one in each direction, and the layer
 plan above gives them to every unit of the top. The SPMM source was laid out whole up to M7 before
