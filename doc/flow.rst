@@ -1344,8 +1344,11 @@ APB handshakes low in reset and the multiplexers that route the shared links by 
 and 5,267 ports. It routes up to M9 on a core at 3% utilization, whose edge holds the ports one track
 apart, with the port delays of every other run.
 
-The run shows that the glue's logic meets timing at both corners, with a fifth of the period taken
-outside at each port, and that it places and routes with no violation. It does not show the length of
+The run meets every check (Layout results, below). Its cells include a buffer at each port, which
+the flow inserts. Detailed routing took 51 of its 83 minutes and 7.0 GB, because the 5,267 ports sit
+one track apart on a die of 108 um. The run shows that the glue's logic meets timing at both corners,
+with a fifth of the period taken outside at each port, and that it places and routes with no
+violation. It does not show the length of
 the links between units, which the floorplan of the units sets, nor the links that pass through the
 top with no cell, nor the clock tree across the units, nor any crossing of a unit by a net of the top.
 Those need the top with every unit as a block, routed up to M9 over units that stop at M8.
@@ -1415,6 +1418,14 @@ three cores (``PNR_CORES``).
      - 0
      - 0
      - 42 min
+   * - ``glue`` (two cores)
+     - 8,868
+     - 704.7
+     - +1,194.1, +1,525.6
+     - +7.5, +10.9
+     - 0
+     - 0
+     - 83 min
 
 The first attempt at the write port, at 40% with the grid and routing stopped at M5, ended in global
 routing with 946 overflows (537 on M4 and 290 on M2) around its 14 ``fakeregfile_32x46`` macros,

@@ -220,13 +220,16 @@ each run:
 |---|---|---|---|---|---|---|---|
 | irz_spmm_src (SPMM window source, whole unit, at `IrzTestCfg`) | 26,018 | 4,783.1 | +1,097.9 / +1,670.8 | +21.0 / +7.1 | 0 | 0 | `make pnr UNIT=spmm_src` (40 min with 3 cores, 9.3 GB) |
 | irz_wr_engine_port (write port, block of the write engine) | 22,516 | 4,580.8 | +1,399.8 / +1,581.7 | +31.9 / +6.9 | 0 | 0 | `make pnr UNIT=wr_engine_port` (42 min with 3 cores) |
+| irz_spgemm_top, its glue alone with the units' links as ports | 8,868 | 704.7 | +1,194.1 / +1,525.6 | +7.5 / +10.9 | 0 | 0 | `make pnr UNIT=glue` (83 min with 2 cores, 7.0 GB) |
 
 The write port met every check at its third attempt. The first stopped in global routing with
 congestion, and the second, with a power grid that stopped at M5, missed hold at BC by 4.0 ps and
 failed the flow's power grid check (doc/flow.rst, Layout results). irz_spmm_src was laid out whole at
-`IrzTestCfg`, before `IrzLayoutCfg` was defined; the two differ in no parameter that it reads. The
-write engine around its two ports had not finished when this was written, and no other unit has
-run. Earlier layouts of 17 submodule pieces at `IrzTestCfg`, which do not lay out their parents'
+`IrzTestCfg`, before `IrzLayoutCfg` was defined; the two differ in no parameter that it reads. It
+routes up to M7 and must run again up to M6 to serve as a block of the top. The top's glue met every
+check on its own, with the units cut out. The first run of the write engine around its two ports
+left 36.6% of its routing tiles overflowed after global placement, and the flow for parents was
+changed after it (doc/flow.rst, Levels of blocks). No other unit has run. Earlier layouts of 17 submodule pieces at `IrzTestCfg`, which do not lay out their parents'
 logic, are listed in doc/flow.rst.
 
 `make gate` synthesizes the top at `IrzTestCfg` in
