@@ -14,8 +14,8 @@ Features not in this build
      - Reason
    * - ``make pnr``, ``make gate``
      - Not complete. The layout plan in doc/flow.rst holds 42 runs within the limit at
-       ``IrzLayoutCfg``. Two have been laid out and meet every check: the write port (at its third
-       attempt) and irz_spmm_src, whole, routed up to M7, so that it must run again up to M6 to serve as a
+       ``IrzLayoutCfg``. Three have been laid out and meet every check: the write port (at its third
+       attempt), the top's glue alone and irz_spmm_src, whole, routed up to M7, so that it must run again up to M6 to serve as a
        block of the top. The others, about 31 hours on three cores one after
        another, have not been run to the end. The netlist of the top at ``IrzTestCfg`` (5,127,559
        cells without the block array, ``make gate``) passed the top-level test ``spmv_hand_fp32_4x4``
