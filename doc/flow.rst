@@ -1133,12 +1133,18 @@ the placed database.
      - 339 x 190
      - 23
      -
+   * - halo 15 um, up to M8, after the flow's global placement, 30 congestion iterations
+     - 319 x 180
+     - 0
+     -
 
 In the flow's own global placement of the last setting, 4.1% of the tiles overflowed after 21
 routability iterations, against 37.2% after 31 in the first run, and the step took 12 minutes
 instead of 40. The flow's own global routing with the halo of 10 um stopped with 77 overflows left
 (``GRT-0116``) after 32 minutes at 1.3 GB, all of them where a port's corner comes within 11 um of
-the die edge. The halo is therefore 15 um.
+the die edge. The halo is therefore 15 um. With it, the flow's global placement ended with 1.6% of
+the tiles overflowed after 13 routability iterations in 12 minutes, and global routing of that
+placement left no overflow after 15 seconds at 0.8 GB.
 
 A run with blocks therefore needs two free layers over them, one in each direction, and the layer
 plan above gives them to every unit of the top. The SPMM source was laid out whole up to M7 before
