@@ -13,10 +13,13 @@ Features not in this build
    * - Item
      - Reason
    * - ``make pnr``, ``make gate``
-     - Not complete. The layout plan in doc/flow.rst holds 71 runs within the limit at
-       ``IrzLayoutCfg``. Two have been laid out and meet every check: the write port (at its third
-       attempt) and irz_spmm_src, whole. The others, about 48 hours on three cores one after
-       another, have not been run to the end. The netlist of the top at ``IrzTestCfg`` (5,127,559
+     - Not complete. The layout plan in doc/flow.rst holds 72 runs within the limit at
+       ``IrzLayoutCfg``. Four have been laid out and meet every check: the write port (at its third
+       attempt), a command queue, the top's glue alone, and irz_spmm_src whole, routed up to M7, so
+       that it must run again up to M6 to serve as a block of the top. The write engine around its two
+       ports failed global routing with congestion at its first attempt, and a command check run was
+       ended by the machine's memory limit in detailed routing. The others, about 48 hours on three
+       cores one after another, have not been run to the end. The netlist of the top at ``IrzTestCfg`` (5,127,559
        cells without the block array, ``make gate``) passed the top-level test ``spmv_hand_fp32_4x4``
        in Verilator (``make gate-test``) and the reset check in Icarus (``make gate-reset``), before
        the RTL split of five layout pieces and before the reset stages and boundary registers. Neither
@@ -26,11 +29,11 @@ Features not in this build
        units map to about 5.4 million cells. Only one top-level test has run on the gates.
    * - Units that cannot be laid out on this machine
      - Every unit now fits the limit with its blocks. The run of the block array (25,852 cells,
-       with its 16 group buffer slices, four issue stages and four block units as blocks), the SpMV
-       path and the top's glue place blocks that hold blocks, which the flow does not support yet
-       (one grid layer per level, M8 and M9), and at 40% utilization on every level their dies come
-       to about 3 mm2 for the SpMV path and more than 30 mm2 for the top (doc/flow.rst, Parent runs
-       of the SpMV path and the top).
+       with its 16 group buffer slices, four issue stages and four block units as blocks) and the
+       SpMV path place blocks that hold blocks, and none of their runs has been tried. The top's own
+       run lays out its glue alone, with the units' links as ports, so the links between units, the
+       top's clock tree and the top's crossings of the units are not laid out (doc/flow.rst, Parent
+       runs of the SpMV path and the top).
 
 Targets
 -------
