@@ -22,7 +22,7 @@ LINT_BUILDS := $(foreach c,$(COMMON_CELLS),$(c):-) \
                $(if $(TOP_LIST),irz_spgemm_top:$(TOP_LIST))
 ELAB_BUILDS := $(if $(TOP_LIST),irz_spgemm_top:$(TOP_LIST),$(LINT_BUILDS))
 
-.PHONY: help lint elab test test-unit regress perf coverage mutants model synth sta-top pnr gate gate-reset gate-test clean
+.PHONY: help lint elab test test-unit regress perf coverage mutants model synth sta-top pnr gate gate-synth gate-reset gate-test clean
 
 help:
 	@echo "targets: lint elab test test-unit UNIT=<name> regress perf coverage mutants model synth TOP=<module> sta-top pnr [UNIT=<name>] gate clean"
@@ -340,7 +340,10 @@ GATE_MEMORY ?= 16777216
 GATE_ARRAY_SED = -e '/^ *irz_block_array \#(/,/^ *) u_block_array (/c\  irz_gate_array u_block_array (' \
   -e 's/^\( *\)irz_block_array /\1irz_gate_array /'
 
-gate:
+gate: gate-synth
+	@$(MAKE) -s -k gate-reset gate-test
+
+gate-synth:
 	@[ -n "$(FLOW_HOME)" ] || { echo "FLOW_HOME is not set"; exit 1; }
 	@rm -rf $(GATE_DIR); mkdir -p $(GATE_DIR)
 	@files="$$($(PYTHON) dv/run_tests.py --list-files rtl/common.f rtl/irz_spgemm.f) $(abspath dv/gate/irz_gate_top.sv)"; \
@@ -348,7 +351,6 @@ gate:
 	  { echo "FAIL  gate synthesis ($(GATE_DIR)/synth.log)"; exit 1; }
 	@awk '{ sub("cells=", "", $$3); cells += $$3 } END { print "PASS  gate synthesis, " cells " cells" }' $(GATE_DIR)/parts.txt
 	@sed $(GATE_ARRAY_SED) $(GATE_DIR)/synth.v > $(GATE_DIR)/netlist.v
-	@$(MAKE) -s -k gate-reset gate-test
 
 # timing of the whole top at the reduced configuration, with the layout flow's sdc at the slow corner:
 # the parts of make gate keep the units as hierarchy, and the block array enters as the timing model

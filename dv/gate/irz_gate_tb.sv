@@ -5,13 +5,13 @@ module irz_gate_tb;
 
   localparam int unsigned NumRd = 4;
   localparam int unsigned NumWr = 2;
-  localparam int unsigned GuardCycles = 3;
+  localparam int unsigned ReleaseEdges = 4;
 
   logic clk;
   logic rst_n;
   logic guard;
   logic active;
-  logic [1:0] guard_count;
+  logic [2:0] release_count;
 
   apb_req_t apb_req;
   apb_rsp_t apb_rsp;
@@ -31,12 +31,13 @@ module irz_gate_tb;
 
   always @(posedge clk) cycle++;
 
+  // reset window: low reset up to the fourth rising edge after it rises
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) guard_count <= '0;
-    else if (guard_count != 2'(GuardCycles)) guard_count <= guard_count + 2'd1;
+    if (!rst_n) release_count <= '0;
+    else if (release_count != 3'(ReleaseEdges)) release_count <= release_count + 3'd1;
   end
 
-  assign guard  = !rst_n || guard_count != 2'(GuardCycles);
+  assign guard  = !rst_n || release_count != 3'(ReleaseEdges);
   assign active = !guard;
 
   // synthesized netlist of irz_gate_top
