@@ -326,7 +326,7 @@ pnr-one-%:
 # because its four block units map to about 5.4 million cells, and the netlist names its black box
 # irz_gate_array, the module that unpacks its flat ports
 # dv/gate/synth.sh synthesizes the top in parts, GATE_SYNTH_JOBS at a time, because one yosys run
-# maps its modules one after another and the parts take about 8,700 s of cpu time together
+# maps its modules one after another and the parts take about 4,200 s of cpu time together
 # both simulators read the netlist with every cell replaced by its liberty function
 # (dv/gate/cells.py), which takes half the memory of one module per cell in icarus
 GATE_DIR = $(abspath $(BUILD)/pnr-gate)

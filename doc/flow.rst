@@ -1539,9 +1539,9 @@ Synthesis by parts
 
 ``dv/gate/synth.sh`` synthesizes the netlist in parts, with ``syn/config.mk`` and the flow's own
 synthesis script. One Yosys run maps its modules one after another on one core, and the slang
-frontend gives every instance a module of its own (1,037 in ``irz_gate_top``). The parts below took
-9,360 s of CPU time together, and the longest (``irz_scale``) 2,815 s, so a single run of the whole
-top takes several times as long as the parts run three at a time.
+frontend gives every instance a module of its own (about 1,150 in ``irz_gate_top``). The parts below
+took 4,187 s of CPU time together, and the longest (``irz_scale``) 1,360 s, so parts that run side by
+side finish in a fraction of the time of one run of the whole top.
 
 The flow first reads ``irz_gate_top`` once with ``SYNTH_BLACKBOXES = irz_block_array``.
 ``dv/gate/irz_gate_synth.tcl`` gives that black box a nominal cost, which the flow's hierarchy
@@ -1562,114 +1562,115 @@ time fails the target.
      - Wall time (s)
    * - ``irz_scale``
      - ``u_spmv_path.u_scale``
-     - 1,141,267
-     - 2,815
-     - 2,905
+     - 1,115,900
+     - 1,360
+     - 2,591
    * - ``irz_vec_unit``
      - ``u_vec_unit``
-     - 586,840
-     - 1,600
-     - 1,611
+     - 617,543
+     - 782
+     - 1,459
    * - ``irz_rd_engine``
      - ``u_rd_engine``
-     - 521,680
-     - 870
-     - 891
-   * - ``irz_accum``
-     - ``u_accum``
-     - 909,995
-     - 803
-     - 843
+     - 521,868
+     - 342
+     - 745
    * - ``irz_convert``
      - ``u_convert``
-     - 416,320
-     - 717
-     - 813
+     - 425,035
+     - 332
+     - 526
+   * - ``irz_accum``
+     - ``u_accum``
+     - 921,128
+     - 308
+     - 566
    * - ``irz_meta_fetch``
      - ``u_meta_fetch``
-     - 323,193
-     - 582
-     - 653
-   * - ``irz_bcache``
-     - ``u_bcache``
-     - 144,131
-     - 382
-     - 409
+     - 340,101
+     - 281
+     - 453
    * - ``irz_cmd_proc``
      - ``u_cmd_proc``
-     - 105,799
-     - 297
-     - 295
+     - 106,699
+     - 133
+     - 181
    * - ``irz_spmv_gather``
      - ``u_spmv_path.u_gather``
-     - 267,601
-     - 270
-     - 293
-   * - ``irz_gemm_feed``
-     - ``u_gemm_feed``
-     - 108,685
-     - 143
-     - 146
-   * - ``irz_spmv_unit_0``
-     - ``u_spmv_path.gen_unit[0].u_unit``
-     - 89,716
-     - 135
-     - 139
-   * - ``irz_spmv_unit_1``
-     - ``u_spmv_path.gen_unit[1].u_unit``
-     - 89,225
-     - 135
-     - 138
-   * - ``irz_spmv_unit_2``
-     - ``u_spmv_path.gen_unit[2].u_unit``
-     - 89,682
-     - 133
-     - 136
+     - 267,359
+     - 111
+     - 162
+   * - ``irz_bcache``
+     - ``u_bcache``
+     - 136,545
+     - 75
+     - 134
    * - ``irz_spmm_gather``
      - ``u_spmm_gather``
-     - 106,368
-     - 132
-     - 130
+     - 115,719
+     - 63
+     - 109
+   * - ``irz_gemm_feed``
+     - ``u_gemm_feed``
+     - 116,430
+     - 63
+     - 110
+   * - ``irz_spmv_unit_2``
+     - ``u_spmv_path.gen_unit[2].u_unit``
+     - 89,378
+     - 61
+     - 95
+   * - ``irz_spmv_unit_0``
+     - ``u_spmv_path.gen_unit[0].u_unit``
+     - 89,398
+     - 60
+     - 88
+   * - ``irz_spmv_unit_1``
+     - ``u_spmv_path.gen_unit[1].u_unit``
+     - 89,620
+     - 59
+     - 91
    * - ``irz_spmv_unit_3``
      - ``u_spmv_path.gen_unit[3].u_unit``
-     - 89,675
-     - 117
-     - 120
+     - 89,637
+     - 59
+     - 98
    * - ``irz_wr_engine``
      - ``u_wr_engine``
-     - 62,535
-     - 102
-     - 104
+     - 66,867
+     - 37
+     - 69
    * - ``irz_out_asm``
      - ``u_out_asm``
-     - 44,417
-     - 60
-     - 64
+     - 51,057
+     - 28
+     - 63
    * - ``irz_spmm_src``
      - ``u_spmm_src``
-     - 22,531
-     - 40
-     - 44
+     - 29,038
+     - 21
+     - 47
    * - ``irz_gate_top``
      - the top, its reset synchronizer and glue
-     - 5,641
-     - 17
-     - 20
+     - 3,911
+     - 6
+     - 12
    * - ``irz_spmv_path``
      - ``u_spmv_path`` around its parts
-     - 2,258
-     - 10
+     - 9,370
+     - 6
      - 13
    * - all parts
      -
-     - 5,127,559
-     - 9,360
-     - about 3,350 (whole script)
+     - 5,202,603
+     - 4,187
+     - 3,849 (whole script)
 
 The cells count standard cells and macros, without the block array. The CPU time is that of the
 Yosys run of the part, and the wall time runs from the copy of the part to the end of its
-synthesis. The run shared the machine with a layout and with Verilator builds. In an earlier run
-the largest Yosys run (``irz_scale``) peaked at 2.7 GB.
+synthesis. The run used ``GATE_SYNTH_JOBS=2`` and shared the machine with two layouts and with
+Verilator builds, so the Yosys runs had about half a core each. The largest Yosys run
+(``irz_scale``) peaked at 2.7 GB.
 
 Checks
 ~~~~~~
