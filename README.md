@@ -212,14 +212,15 @@ from synthesis at that configuration (doc/flow.rst, Layout):
 | `irz_scale` | about 1,104,000 | `fma_fp32` (32, 12,126), `fma_fp64` (8, 38,047), `scale_int8` (16, 9,214), `spmm_out_pack_row` (4, 29,097), `spmm_out_read_c_row` (4, 15,579), `spmm_out_read_c_walk` (10,191), `spmv_scale` (9,860), `spmv_ywrite` (31,754) | 33,843 | blocks |
 | `irz_block_unit` (one of four) | 1,578,746 | `fma_fp32` (64, 12,126), `fma_fp64` (16, 38,047), `mac_int8` (64, 1,646), `block_stage_delay` (6, 9,593) | 31,178 | blocks |
 
-The units above the limit need an RTL change that gives their repeated children the same parameters
-or divides their own logic (doc/known_issues.rst). syn/pnr_table.py reads the reports of
-each run:
+Every run of the plan is now within the limit. The block array and the SpMV path place blocks that
+hold blocks and have no run in the plan yet (doc/known_issues.rst). syn/pnr_table.py reads the
+reports of each run:
 
 | run | cells | area (um2) | setup WC / BC (ps) | hold WC / BC (ps) | unrouted nets | DRC | measured by |
 |---|---|---|---|---|---|---|---|
 | irz_spmm_src (SPMM window source, whole unit, at `IrzTestCfg`) | 26,018 | 4,783.1 | +1,097.9 / +1,670.8 | +21.0 / +7.1 | 0 | 0 | `make pnr UNIT=spmm_src` (40 min with 3 cores, 9.3 GB) |
 | irz_wr_engine_port (write port, block of the write engine) | 22,516 | 4,580.8 | +1,399.8 / +1,581.7 | +31.9 / +6.9 | 0 | 0 | `make pnr UNIT=wr_engine_port` (42 min with 3 cores) |
+| irz_cmd_queue (command queue, block of the command processor) | 3,032 | 341.0 | +924.6 / +1,338.0 | +15.1 / +16.8 | 0 | 0 | `make pnr UNIT=cmd_queue` (15 min with 2 cores) |
 | irz_spgemm_top, its glue alone with the units' links as ports | 8,868 | 704.7 | +1,194.1 / +1,525.6 | +7.5 / +10.9 | 0 | 0 | `make pnr UNIT=glue` (83 min with 2 cores, 7.0 GB) |
 
 The write port met every check at its third attempt. The first stopped in global routing with
@@ -228,8 +229,12 @@ failed the flow's power grid check (doc/flow.rst, Layout results). irz_spmm_src 
 `IrzTestCfg`, before `IrzLayoutCfg` was defined; the two differ in no parameter that it reads. It
 routes up to M7 and must run again up to M6 to serve as a block of the top. The top's glue met every
 check on its own, with the units cut out. The first run of the write engine around its two ports
-left 36.6% of its routing tiles overflowed after global placement, and the flow for parents was
-changed after it (doc/flow.rst, Levels of blocks). No other unit has run. Earlier layouts of 17 submodule pieces at `IrzTestCfg`, which do not lay out their parents'
+left 36.6% of its routing tiles overflowed after global placement and still had about 20,000
+overflowed tiles after 30 rounds of global routing, when it was stopped. The flow for parents was
+changed after it (doc/flow.rst, Levels of blocks), and its second attempt has not run. The command
+queue was laid out from the RTL before the layout splits of the other units, which do not touch it.
+A run of the command check was ended by the machine's memory limit in detailed routing, while other
+jobs held memory, and runs again. No other unit has run. Earlier layouts of 17 submodule pieces at `IrzTestCfg`, which do not lay out their parents'
 logic, are listed in doc/flow.rst.
 
 `make gate` synthesizes the top at `IrzTestCfg` in
