@@ -221,6 +221,7 @@ reports of each run:
 | irz_spmm_src (SPMM window source, whole unit, at `IrzTestCfg`) | 26,018 | 4,783.1 | +1,097.9 / +1,670.8 | +21.0 / +7.1 | 0 | 0 | `make pnr UNIT=spmm_src` (40 min with 3 cores, 9.3 GB) |
 | irz_wr_engine_port (write port, block of the write engine) | 22,516 | 4,580.8 | +1,399.8 / +1,581.7 | +31.9 / +6.9 | 0 | 0 | `make pnr UNIT=wr_engine_port` (42 min with 3 cores) |
 | irz_cmd_queue (command queue, block of the command processor) | 3,032 | 341.0 | +924.6 / +1,338.0 | +15.1 / +16.8 | 0 | 0 | `make pnr UNIT=cmd_queue` (15 min with 2 cores) |
+| irz_spmv_idx_buf (index buffer, block of the SpMV unit) | 24,630 | 5,644.2 | +1,248.3 / +1,564.4 | +33.1 / +3.1 | 0 | 0 | `make pnr UNIT=spmv_idx_buf` (44 min with 3 cores) |
 | irz_spgemm_top, its glue alone with the units' links as ports | 8,868 | 704.7 | +1,194.1 / +1,525.6 | +7.5 / +10.9 | 0 | 0 | `make pnr UNIT=glue` (83 min with 2 cores, 7.0 GB) |
 
 The write port met every check at its third attempt. The first stopped in global routing with
@@ -232,7 +233,8 @@ check on its own, with the units cut out. The first run of the write engine arou
 left 36.6% of its routing tiles overflowed after global placement and still had about 20,000
 overflowed tiles after 30 rounds of global routing, when it was stopped. The flow for parents was
 changed after it (doc/flow.rst, Levels of blocks), and its second attempt has not run. The command
-queue was laid out from the RTL before the layout splits of the other units, which do not touch it.
+queue and the SpMV index buffer were laid out from the RTL before the layout splits of the other
+units, which do not touch them.
 A run of the command check was ended by the machine's memory limit in detailed routing, while other
 jobs held memory, and runs again. No other unit has run. Earlier layouts of 17 submodule pieces at `IrzTestCfg`, which do not lay out their parents'
 logic, are listed in doc/flow.rst.
