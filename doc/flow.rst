@@ -1090,10 +1090,10 @@ The first run of the write engine around its two ports, with the earlier flow (r
 straps as wide as the M6 straps, 40% over all instances and a halo of 2 um), ended global placement
 after 31 routability iterations and 40 minutes with 36.6% of its routing tiles overflowed. The
 macro placer had put both ports against the bottom edge of a 285 um die, and the pin placer put
-3,900 of the 6,557 ports of the run on that edge, under the ports. Global routing of its placed
+3,900 of the 6,557 ports of the run on that edge, below the blocks. Global routing of its placed
 database showed 347,787 overflows, almost all in tiles over the two blocks. Over a block only M7 is
-free, and M7 is vertical, so no net can cross a block horizontally. With the same placement, routing up to M8 left 77,174
-overflows and routing up to M9 7,630. The trials below each ran the floorplan and a global placement
+free, and M7 is vertical, so no net can cross a block horizontally. With the same placement,
+routing up to M8 left 77,174 overflows and routing up to M9 7,630. The trials below each ran the floorplan and a global placement
 without the timing and routability modes, and then global routing with two congestion iterations on
 the placed database.
 
@@ -1138,7 +1138,7 @@ the placed database.
      - 0
      -
 
-In the flow's own global placement of the last setting, 4.1% of the tiles overflowed after 21
+In the flow's own global placement with the halo of 10 um, 4.1% of the tiles overflowed after 21
 routability iterations, against 37.2% after 31 in the first run, and the step took 12 minutes
 instead of 40. The flow's own global routing with the halo of 10 um stopped with 77 overflows left
 (``GRT-0116``) after 32 minutes at 1.3 GB, all of them where a port's corner comes within 11 um of
@@ -1148,9 +1148,10 @@ placement left no overflow after 15 seconds at 0.8 GB.
 
 A run with blocks therefore needs two free layers over them, one in each direction, and the layer
 plan above gives them to every unit of the top. The SPMM source was laid out whole up to M7 before
-the levels were introduced, so it must be laid out again up to M6 before it can serve as a block. The units of the SpMV path keep only M7 over their
-blocks, because four levels (block, unit, SpMV path, top) need M6 to M9, and their runs are
-expected to need the channels to carry every horizontal crossing.
+the levels were introduced, so it must be laid out again up to M6 before it can serve as a block.
+The units of the SpMV path keep only M7 over their blocks, because four levels (block, unit, SpMV
+path, top) need M6 to M9, and their runs are expected to need the channels to carry every horizontal
+crossing.
 
 Plan
 ~~~~
