@@ -1144,7 +1144,10 @@ instead of 40. The flow's own global routing with the halo of 10 um stopped with
 (``GRT-0116``) after 32 minutes at 1.3 GB, all of them where a port's corner comes within 11 um of
 the die edge. The halo is therefore 15 um. With it, the flow's global placement ended with 1.6% of
 the tiles overflowed after 13 routability iterations in 12 minutes, and global routing of that
-placement left no overflow after 15 seconds at 0.8 GB.
+placement left no overflow after 15 seconds at 0.8 GB. The flow then ran on through resizing,
+detailed placement and clock tree synthesis to its own global routing, which left no overflow
+after 5 minutes at 1.5 GB, with a setup slack of +644.7 ps at WC after repair. The steps from
+floorplan to global routing took 26 minutes on two cores. Detailed routing was not run.
 
 A run with blocks therefore needs two free layers over them, one in each direction, and the layer
 plan above gives them to every unit of the top. The SPMM source was laid out whole up to M7 before
