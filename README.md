@@ -145,9 +145,6 @@ Each figure names the make target that measured it. Targets are those of the req
 | accumulator Murphi model | no error, 533,115 states | | `make model` |
 | read-engine Murphi model (1 port, 2 clients, 3 IDs, 4 reorder slots apart from the IDs) | no error, 167,149 states | | `make model` |
 
-The SPMM row at ncols 128 (`spmm_perf_fp32_4096`) was measured before the units gained their reset
-stages and boundary registers, and has not been measured since.
-
 The top is synthesized unit by unit, because the whole design maps to about 11.5 million cells, more
 than one run of the flow maps here in reasonable time, and the block array is built bottom-up by its
 own script. Synthesis without placement, ASAP7 slow corner (WC), 2.78 ns, macros included in cells
