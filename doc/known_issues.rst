@@ -63,6 +63,10 @@ Targets
        ``convert_perf_fp64_8192``). Every write is a single-beat burst at about 0.5 beats per cycle
        per port, so the figure holds only while write responses return within about 250 cycles (128
        bursts outstanding per port).
+   * - Top-level simulation speed, at least 2,000 cycles per second on ``spmv_perf_fp32_8192``
+     - Not shown: about 1,770 cycles per second at a load average of 8 on the eight cores, and 1,570
+       at 10 (``make perf``), while layouts ran beside it. The figure of an idle machine has not been
+       measured on the present design.
 
 Weaknesses
 ----------
