@@ -5,7 +5,7 @@ finishing, and resets with commands running on several queues and records in fli
 import numpy as np
 
 from gen_stream import GRANULE, KINDS, QUEUES, TYPES
-from gen_stress import Stress, StressProfile
+from gen_stress import Stress, StressProfile, seed_main
 from irz_case import Q_SEQ, Q_STATUS, REG_ERR_STATUS, REG_IRQ_STATUS, align_up, queue_reg
 from irz_memory import BEAT
 from irz_model import (ABORTED, ALL_OPCODES, BAD_COLIDX, BAD_DESCRIPTOR, BAD_ROWPTR, CONVERT,
@@ -554,33 +554,15 @@ def race_cases():
         yield lambda name=name, seed=seed, profile=profile: case_race(name, seed, profile)
 
 
-def main():
-    import argparse
-    import os
+def draw_race(draw):
+    return RaceProfile(int(draw.integers(16, 33)), size=int(draw.choice([24, 40])),
+                       halting=float(draw.uniform(0.2, 0.5)),
+                       finish=float(draw.uniform(0.05, 0.3)),
+                       inflight=int(draw.integers(1, 4)))
 
-    parser = argparse.ArgumentParser(description="write extra race cases at given seeds")
-    parser.add_argument("--out", default="build/cases")
-    parser.add_argument("--seeds", required=True, help="first:last")
-    parser.add_argument("--list", help="append their test lines to this file")
-    args = parser.parse_args()
-    first, last = (int(v) for v in args.seeds.split(":"))
-    timings = [timing for _, _, _, timing in RACES]
-    lines = []
-    for seed in range(first, last + 1):
-        name = "race_s%d" % seed
-        draw = np.random.default_rng(seed + 1)
-        profile = RaceProfile(int(draw.integers(16, 33)), size=int(draw.choice([24, 40])),
-                              halting=float(draw.uniform(0.2, 0.5)),
-                              finish=float(draw.uniform(0.05, 0.3)),
-                              inflight=int(draw.integers(1, 4)))
-        Race(name, seed, profile).run().write(args.out)
-        timing = timings[seed % len(timings)]
-        lines.append("%s +case=%s/%s +seed=%d %s +action_limit=2000000\n"
-                     % (name, args.out, name, seed, timing))
-        print(name)
-    if args.list:
-        with open(os.path.expanduser(args.list), "a") as out:
-            out.writelines(lines)
+
+def main():
+    seed_main("write extra race cases at given seeds", "race", RACES, draw_race, Race)
 
 
 if __name__ == "__main__":

@@ -664,27 +664,22 @@ def stress_cases():
         yield lambda name=name, seed=seed, profile=profile: case_stress(name, seed, profile)
 
 
-def main():
+def seed_main(description, prefix, table, draw_profile, build):
     import argparse
     import os
 
-    parser = argparse.ArgumentParser(description="write extra stress cases at given seeds")
+    parser = argparse.ArgumentParser(description=description)
     parser.add_argument("--out", default="build/cases")
     parser.add_argument("--seeds", required=True, help="first:last")
     parser.add_argument("--list", help="append their test lines to this file")
     args = parser.parse_args()
     first, last = (int(v) for v in args.seeds.split(":"))
-    timings = [timing for _, _, _, timing in STRESS]
+    timings = [timing for _, _, _, timing in table]
     lines = []
     for seed in range(first, last + 1):
-        name = "stress_mix_s%d" % seed
-        draw = np.random.default_rng(seed + 1)
-        profile = StressProfile(36, size=int(draw.choice([40, 48, 64])),
-                                vector=int(draw.choice([600, 1200, 2000])),
-                                race=float(draw.uniform(0.1, 0.3)), may=float(draw.uniform(0.05, 0.2)),
-                                resets=int(draw.integers(1, 4)), high=float(draw.uniform(0.05, 0.3)),
-                                short_cap=float(draw.uniform(0.1, 0.4)))
-        Stress(name, seed, profile).run().write(args.out)
+        name = "%s_s%d" % (prefix, seed)
+        profile = draw_profile(np.random.default_rng(seed + 1))
+        build(name, seed, profile).run().write(args.out)
         timing = timings[seed % len(timings)]
         lines.append("%s +case=%s/%s +seed=%d %s +action_limit=2000000\n"
                      % (name, args.out, name, seed, timing))
@@ -692,6 +687,18 @@ def main():
     if args.list:
         with open(os.path.expanduser(args.list), "a") as out:
             out.writelines(lines)
+
+
+def draw_stress(draw):
+    return StressProfile(36, size=int(draw.choice([40, 48, 64])),
+                         vector=int(draw.choice([600, 1200, 2000])),
+                         race=float(draw.uniform(0.1, 0.3)), may=float(draw.uniform(0.05, 0.2)),
+                         resets=int(draw.integers(1, 4)), high=float(draw.uniform(0.05, 0.3)),
+                         short_cap=float(draw.uniform(0.1, 0.4)))
+
+
+def main():
+    seed_main("write extra stress cases at given seeds", "stress_mix", STRESS, draw_stress, Stress)
 
 
 if __name__ == "__main__":
