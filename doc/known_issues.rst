@@ -14,8 +14,8 @@ Features not in this build
      - Reason
    * - ``make pnr``, ``make gate``
      - Not complete. The layout plan in doc/flow.rst holds 72 runs within the limit at
-       ``IrzLayoutCfg``. Four have been laid out and meet every check: the write port (at its third
-       attempt), a command queue, the top's glue alone, and irz_spmm_src whole, routed up to M7, so
+       ``IrzLayoutCfg``. Five have been laid out and meet every check: the write port (at its third
+       attempt), a command queue, the SpMV index buffer, the top's glue alone, and irz_spmm_src whole, routed up to M7, so
        that it must run again up to M6 to serve as a block of the top. The write engine around its two
        ports failed global routing with congestion at its first attempt, and a command check run was
        ended by the machine's memory limit in detailed routing. The others, about 48 hours on three
@@ -27,7 +27,7 @@ Features not in this build
        outputs (3,049,126 cells), because Icarus cannot hold the whole netlist, and needs a memory
        limit of 16 GB. The block array is RTL, not gates, in both checks, because its four block
        units map to about 5.4 million cells. Only one top-level test has run on the gates.
-   * - Units that cannot be laid out on this machine
+   * - Parent runs with blocks that hold blocks
      - Every unit now fits the limit with its blocks. The run of the block array (25,852 cells,
        with its 16 group buffer slices, four issue stages and four block units as blocks) and the
        SpMV path place blocks that hold blocks, and none of their runs has been tried. The top's own
