@@ -121,10 +121,10 @@ Each figure names the make target that measured it. Targets are those of the req
 | SPMM FP32, same A, ncols = ldb = ldc = 64, block units busy | 20.5% (1,582,938 cycles, 0.818 block products per cycle) | aim of 70% | `make perf` (test `spmm_perf_fp32_4096_ldb64`) |
 | SPMM FP32, same A, ncols = ldb = ldc = 16, block units busy | 6.2% (1,306,869 cycles, 0.248 block products per cycle) | aim of 70% | `make perf` (test `spmm_perf_fp32_4096_n16`) |
 | top-level simulation speed on `spmv_perf_fp32_8192` | about 1,770 cycles per second with the eight cores at a load average of 8, and 1,570 at 10, so the figure of an idle machine is not known (2,470 on an earlier design, before the gather directory kept its flops per line) | at least 2,000 | `make perf` |
-| self-checking tests of `make test`: nineteen unit testbenches (320 tests), the model self-check and case generation, and the CI set of 178 top-level cases (three of them the targets above), against the reference model | 500 passed, 0 failed | all pass | `make test` |
-| the other top-level cases: 371 at the default configuration and 26 at `IrzTestCfg` | 361 passed, 0 failed, in a run before the 21 SPMM cases and 16 stress streams were added; those were run alone and passed, and the whole target has not been run since | all pass | `make regress` |
+| self-checking tests of `make test`: nineteen unit testbenches (320 tests), the model self-check and case generation, and the CI set of 180 top-level cases (three of them the targets above), against the reference model | 502 passed, 0 failed | all pass | `make test` |
+| the other top-level cases: 381 at the default configuration and 26 at `IrzTestCfg` | 361 passed, 0 failed, in a run before the 21 SPMM cases, the 16 stress streams and the 12 timed race streams were added; those were run alone and passed, and the whole target has not been run since | all pass | `make regress` |
 | mutants (40 rows over seventeen units), each a run of its catching test against one build per testbench that holds every row of it behind a run-time select | 37 killed, 1 proved equivalent by eqy, 2 survivors waived with their reasons | every row killed or justified, at most two waived | `make mutants` |
-| line and branch coverage of `rtl/` over `make test` | 99.8% of 6,598 lines, 99.4% of 2,862 branches; 191 of 191 cover points hit | 90%, and the test plan's cover points | `make coverage` after `make test` |
+| line and branch coverage of `rtl/` over `make test` | 99.8% of 6,592 lines, 99.4% of 2,862 branches; 191 of 191 cover points hit | 90%, and the test plan's cover points | `make coverage` after `make test` |
 | formal, FIFO, RAM FIFO and skid buffer | unbounded (abc pdr) | | `make formal` (proofs `fifo`, `fifo_ram`, `skid`) |
 | formal, command queues 0 and 1 with the sequencer and record stage: records in commit order, none lost or repeated, completion ring slots and flow control | unbounded (k-induction, depth 2), 19 s | | `make formal` (proof `cmd_queue`) |
 | formal, output assembler entries: row pointers never decrease, column indices strictly increase in a row and stay below cap | unbounded (k-induction, depth 6), 19 s | | `make formal` (proof `out_asm`) |
@@ -136,7 +136,7 @@ Each figure names the make target that measured it. Targets are those of the req
 | formal, write engine: AW form, W count and order, kill and idle | bounded, 14 cycles, 13 s; AW queue full (6), burst slots, 4-beat staging buffer and W queue full (8), AW and W queues wrapped (9), B tag queue full (10), W beat read past the staging wrap (13) | | `make formal` (proofs `wr_engine`, `wr_engine_reach`) |
 | formal, write engine: every strobed byte inside its region | bounded, 10 cycles, 16 s; reaches every state above up to cycle 9, not the full B tag queue or the read past the staging wrap | | `make formal` (proof `wr_engine_region`) |
 | `.ci/run` (lint, elab, test, coverage, mutants, formal) in a fresh clone with an empty HOME, `taskset -c 0,1` and `TEST_JOBS=2` | 55 minutes (lint 2, test 40, coverage 0, mutants 11, formal 2, elab beside them), 777 checks passed and 0 failed; a synthesis and other tests ran on the other six cores; measured one commit before the flushable skid stage became a common cell, whose affected tests were run again | 100 minutes on two cores | `.ci/run` |
-| `.ci/run` in a fresh clone with an empty HOME on eight cores (`TEST_JOBS` = 8) | 24 minutes (lint 1, test 13, coverage 0, mutants 7, formal 2, elab beside them), 780 checks passed and 0 failed, while a layout ran on three of the cores | aim of 30 minutes on eight cores | `.ci/run` |
+| `.ci/run` in a fresh clone with an empty HOME on eight cores (`TEST_JOBS` = 6) | 23 minutes (lint 1, test 15, coverage 0, mutants 6, formal 2, elab beside them), 782 checks passed and 0 failed, while a layout ran on three of the cores and other jobs on the rest | aim of 30 minutes on eight cores | `.ci/run` |
 | timing of the whole top at `IrzTestCfg` across its units (each synthesized part timed alone and then as an OpenSTA timing model under the gates of the top, block array as its model, slow corner, 2.78 ns, layout SDC, before placement) | worst path between units +472.4 ps, from the write engine (`beat_ready_o[0]`) to the scale stage of the SpMV path (`wr_ready_i`); worst path overall +362.8 ps, inside the read engine; worst part of the block array +407.5 ps (block unit); 14 minutes with `STA_REUSE=1 STA_JOBS=3` after 35 minutes of part synthesis, 3.2 GB in the largest OpenSTA run; the models ignore input slew, so nets with slow edges read optimistic (doc/known_issues.rst) | no negative slack | `make sta-top` |
 | read engine, beats per cycle per port at 300 + 100 cycles latency | 1.00 on each port | 1 | `make test-unit UNIT=rd_engine` (test `rd_rate_default_cfg`) |
 | write engine, beats per cycle per port, 4-beat bursts | 1.00 on each port | 1 | `make test-unit UNIT=wr_engine` (test `wr_throughput_burst4`) |
