@@ -1735,9 +1735,10 @@ paths from inputs to outputs settle within the time step, and on every change of
 wrappers, the block array RTL and the testbench, and links the libraries, so that no step reads
 more than one large part. Every simulator step runs under a virtual memory limit of
 ``GATE_MEMORY`` kB (16,777,216), and a step that exceeds it fails the check. The limit is set by
-the Icarus compile of the reset check (about 11 GB) and by the conversion of ``irz_scale`` (8.0 GB).
-The gate testbench uses the host and memory models of ``dv/tb/`` and checks that the AXI and APB
-control outputs stay low in reset. It leaves out the cover points and the probes of ``dv/tb/``,
+the Icarus compile of the reset check (11.5 GB) and by the conversion of ``irz_scale`` (8.1 GB).
+The gate testbench uses the host and memory models of ``dv/tb/`` and, as the top-level testbench
+does, checks that the AXI and APB control outputs stay low in reset and up to the fourth rising edge
+after ``rst_ni`` rises. It leaves out the cover points and the probes of ``dv/tb/``,
 which reach into the RTL hierarchy. With the RTL of ``irz_gate_top`` in place of the netlist, the
 testbench passes Verilator ``--lint-only``.
 
@@ -1757,15 +1758,17 @@ converter keeps its memory while the C++ of its library compiles. Three parts (`
 cycle over 2,000 cycles of random inputs with resets as a Verilator build of the same netlists
 without libraries.
 
-``make gate-reset`` passes on the same netlist, run with the limit of 16 GB that is now the
-default. The cone of the control outputs holds 3,049,126 of the 5,127,559 cells, because data reaches the control outputs in this
-design: a zero result changes the structure of a sparse output, and the contents of the
-accumulator's RAMs and of the block array's operands reach the valid signals of their outputs.
-Started from x with every input at zero, every control output was known at the end of reset and in
-each of the 32 cycles after it, and after reset they read 0 for ARVALID, AWVALID, WVALID, PREADY,
-PSLVERR and ``irq_o`` and 1 for RREADY and BREADY. The target took 24 minutes beside a run of
-``.ci/run``, of which the cone took about 11, and ``iverilog`` held about 11 GB (seen with
-``ps``).
+``make gate-reset`` passes on the netlist of the table above, with the RTL as it stands after the
+reset stages, the boundary registers and the layout splits. The cone of the control outputs holds
+3,059,241 of the 5,202,603 cells, because data reaches the control outputs in this design: a zero
+result changes the structure of a sparse output, and the contents of the accumulator's RAMs and of
+the block array's operands reach the valid signals of their outputs. Started from x with every
+input at zero, every control output was known at the end of reset and in each of the 32 cycles
+after it, and after reset they read 0 for ARVALID, AWVALID, WVALID, PREADY, PSLVERR and ``irq_o``
+and 1 for RREADY and BREADY. The steps of the target were run one after another with its own
+commands, each started once the machine had the memory free. The cone and its primitives took
+150 s and 4.0 GB, the word-level Verilog of the block array 62 s, and the Icarus compile and run
+440 s at a peak of 11.5 GB.
 
 Two earlier forms of the cone did not compile in Icarus. With assignments for the cells, ``iverilog`` ran out
 of memory at 16 GB after 235 s. With primitives but one always block per flop, it held 9.8 GB and
