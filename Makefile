@@ -25,7 +25,7 @@ ELAB_BUILDS := $(if $(TOP_LIST),irz_spgemm_top:$(TOP_LIST),$(LINT_BUILDS))
 .PHONY: help lint elab test test-unit regress perf coverage mutants model synth sta-top pnr gate gate-synth gate-reset gate-test clean
 
 help:
-	@echo "targets: lint elab test test-unit UNIT=<name> regress perf coverage mutants model synth TOP=<module> sta-top pnr [UNIT=<name>] gate clean"
+	@echo "targets: lint elab test test-unit UNIT=<name> regress perf coverage mutants model synth TOP=<module> sta-top pnr [UNIT=<name>] gate gate-synth gate-reset gate-test clean"
 
 # each shipped build is linted by its own target, so make runs them side by side
 # every rtl source must also be unchanged by verible's default format; verible exits 0 on a file it

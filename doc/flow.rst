@@ -56,7 +56,8 @@ Continuous integration runs ``make lint elab test coverage mutants formal`` thro
        row per run
      - ``build/pnr-<name>/``
    * - ``gate``
-     - reset check and one top-level test on the synthesized netlist, run outside CI
+     - synthesis of the top by parts (``gate-synth``), then the reset check (``gate-reset``) and one
+       top-level test (``gate-test``) on the netlist, run outside CI
      - ``build/pnr-gate/``
    * - ``sta-top``
      - timing of the whole top at ``IrzTestCfg`` from its synthesized parts and their timing models,
@@ -1745,21 +1746,19 @@ testbench passes Verilator ``--lint-only``.
 Results
 ~~~~~~~
 
-Both checks ran on the netlist of the table above, synthesized before the SPMM output packer, the
-old C reader, the SPMM gather packer, the B fetch of the row scan and the A feed dispatcher were
-split into pieces for layout, and have not run since. ``make gate-test`` passes on that netlist:
-the test ``spmv_hand_fp32_4x4`` ran
+``make gate-test`` passes on the netlist of the table above, with the RTL as it stands after the
+reset stages, the boundary registers and the layout splits. The test ``spmv_hand_fp32_4x4`` ran
 4,000 cycles on the gates of every part and the RTL of the block array and printed ``PASS``, in
-199 s of simulation at about 20 cycles a second. The target took 87 minutes with ``GATE_JOBS=2``,
-most of it in the 18 part libraries (8.9 GB on disk). The largest, ``irz_scale``, took 1,935 s
-(856 s of conversion and 853 s of C++ build) and 8.0 GB, the most that any step needed. The
-converter keeps its memory while the C++ of its library compiles. Three parts (``irz_spmm_src``,
-``irz_out_asm``, ``irz_gemm_feed``), synthesized in the same way, gave the same outputs cycle by
-cycle over 2,000 cycles of random inputs with resets as a Verilator build of the same netlists
-without libraries.
+123 s of simulation at about 33 cycles a second. The build of the test and its run took 365 s at a
+peak of 3.3 GB once the libraries were in place. The 18 part libraries were built one at a time
+(``GATE_JOBS=1``), most of them while other parts were still in synthesis, in 7,302 s together (9.0 GB on disk). The largest,
+``irz_scale``, took 1,505 s and 8.1 GB, the most that any step of the two checks needed, and
+``irz_accum`` took 921 s and 6.9 GB. The converter keeps its memory while the C++ of its library
+compiles. On the netlist of an earlier run, three parts (``irz_spmm_src``, ``irz_out_asm``,
+``irz_gemm_feed``) gave the same outputs cycle by cycle over 2,000 cycles of random inputs with
+resets as a Verilator build of the same netlists without libraries.
 
-``make gate-reset`` passes on the netlist of the table above, with the RTL as it stands after the
-reset stages, the boundary registers and the layout splits. The cone of the control outputs holds
+``make gate-reset`` passes on the same netlist. The cone of the control outputs holds
 3,059,241 of the 5,202,603 cells, because data reaches the control outputs in this design: a zero
 result changes the structure of a sparse output, and the contents of the accumulator's RAMs and of
 the block array's operands reach the valid signals of their outputs. Started from x with every

@@ -16,14 +16,14 @@ Features not in this build
      - Not complete. The layout plan in doc/flow.rst holds about 60 runs within the limit at
        ``IrzLayoutCfg``. Two have been laid out and meet every check: the write port (at its third
        attempt) and irz_spmm_src, whole. The others, about 40 hours on three cores one after
-       another, have not been run to the end. The netlist of the top at ``IrzTestCfg`` (5,127,559
-       cells without the block array, ``make gate``) passed the top-level test ``spmv_hand_fp32_4x4``
-       in Verilator (``make gate-test``) and the reset check in Icarus (``make gate-reset``), before
-       the RTL split of five layout pieces and before the reset stages and boundary registers. Neither
-       check has run on the present RTL. The reset check simulates only the cone of the control
-       outputs (3,049,126 cells), because Icarus cannot hold the whole netlist, and needs a memory
-       limit of 16 GB. The block array is RTL, not gates, in both checks, because its four block
-       units map to about 5.4 million cells. Only one top-level test has run on the gates.
+       another, have not been run to the end. The netlist of the top at ``IrzTestCfg`` (5,202,603
+       cells without the block array, ``make gate``) passes the reset check in Icarus
+       (``make gate-reset``) and the top-level test ``spmv_hand_fp32_4x4`` in Verilator
+       (``make gate-test``) on the present RTL. The reset check simulates only the
+       cone of the control outputs (3,059,241 cells), because Icarus cannot hold the whole netlist,
+       and needs a memory limit of 16 GB. The block array is RTL, not gates, in both checks, because
+       its four block units map to about 5.4 million cells. Only one top-level test runs on the
+       gates.
    * - Units that cannot be laid out on this machine
      - A child can be a block only when its instances share their parameters. The read engine keeps
        its 20 read clients in its own run (about 456,000 cells), because they differ by ``Client``.

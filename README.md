@@ -228,16 +228,16 @@ write engine around its two ports had not finished when this was written, and no
 run. Earlier layouts of 17 submodule pieces at `IrzTestCfg`, which do not lay out their parents'
 logic, are listed in doc/flow.rst.
 
-`make gate` synthesizes the top at `IrzTestCfg` in
-parts (5,127,559 cells), with the block array kept as RTL because its four block units map to about
-5.4 million cells, and runs two checks on the netlist with every standard cell replaced by its
-liberty function (dv/gate/cells.py). Both checks ran before five layout pieces were split in the
-RTL, and before the reset stages and boundary registers were added. The top-level test
-`spmv_hand_fp32_4x4` passed in Verilator (`make gate-test`, 87 minutes with
-`GATE_JOBS=2`), with each synthesized part built as a library of
-its own, because no Verilator run can hold the whole netlist on this machine. The reset check runs
-in Icarus on the cone of the control outputs, the 3,049,126 cells and the macros and black boxes
-that can reach them (dv/gate/cone.py), because Icarus cannot hold the whole netlist either.
-Started from x with every input at zero, the reset check passes: every control output (ARVALID,
-RREADY, AWVALID, WVALID, BREADY, PREADY, PSLVERR, `irq_o`) is known at the end of reset and in each
-of the 32 cycles after it (`make gate-reset`, 24 minutes, `iverilog` at about 11 GB).
+`make gate` synthesizes the top at `IrzTestCfg` in parts (5,202,603 cells, 64 minutes with
+`GATE_SYNTH_JOBS=2`, 2.7 GB in the largest Yosys run), with the block array kept as RTL because its
+four block units map to about 5.4 million cells, and runs two checks on the netlist with every
+standard cell replaced by its liberty function (dv/gate/cells.py). The reset check runs in Icarus on
+the cone of the control outputs, the 3,059,241 cells and the macros and black boxes that can reach
+them (dv/gate/cone.py), because Icarus cannot hold the whole netlist. Started from x with every input
+at zero, it passes on the present RTL: every control output (ARVALID, RREADY, AWVALID, WVALID,
+BREADY, PREADY, PSLVERR, `irq_o`) is known at the end of reset and in each of the 32 cycles after it
+(`make gate-reset`, 11 minutes of steps, 11.5 GB in Icarus). The top-level test runs in Verilator
+(`make gate-test`) with each synthesized part built as a library of its own, because no Verilator
+run can hold the whole netlist on this machine. On the present RTL the test
+`spmv_hand_fp32_4x4` passes on the gates (`make gate-test`, 18 part libraries built one at a time
+in 7,302 s, 8.1 GB in the largest, then 6 minutes to build and run the test).
