@@ -56,7 +56,8 @@ Continuous integration runs ``make lint elab test coverage mutants formal`` thro
        row per run
      - ``build/pnr-<name>/``
    * - ``gate``
-     - reset check and one top-level test on the synthesized netlist, run outside CI
+     - synthesis of the top by parts (``gate-synth``), then the reset check (``gate-reset``) and one
+       top-level test (``gate-test``) on the netlist, run outside CI
      - ``build/pnr-gate/``
    * - ``sta-top``
      - timing of the whole top at ``IrzTestCfg`` from its synthesized parts and their timing models,
@@ -1869,37 +1870,38 @@ paths from inputs to outputs settle within the time step, and on every change of
 wrappers, the block array RTL and the testbench, and links the libraries, so that no step reads
 more than one large part. Every simulator step runs under a virtual memory limit of
 ``GATE_MEMORY`` kB (16,777,216), and a step that exceeds it fails the check. The limit is set by
-the Icarus compile of the reset check (about 11 GB) and by the conversion of ``irz_scale`` (8.0 GB).
-The gate testbench uses the host and memory models of ``dv/tb/`` and checks that the AXI and APB
-control outputs stay low in reset. It leaves out the cover points and the probes of ``dv/tb/``,
+the Icarus compile of the reset check (11.5 GB) and by the conversion of ``irz_scale`` (8.1 GB).
+The gate testbench uses the host and memory models of ``dv/tb/`` and, as the top-level testbench
+does, checks that the AXI and APB control outputs stay low in reset and up to the fourth rising edge
+after ``rst_ni`` rises. It leaves out the cover points and the probes of ``dv/tb/``,
 which reach into the RTL hierarchy. With the RTL of ``irz_gate_top`` in place of the netlist, the
 testbench passes Verilator ``--lint-only``.
 
 Results
 ~~~~~~~
 
-Both checks ran on the netlist of the table above, synthesized before the SPMM output packer, the
-old C reader, the SPMM gather packer, the B fetch of the row scan and the A feed dispatcher were
-split into pieces for layout, and have not run since. ``make gate-test`` passes on that netlist:
-the test ``spmv_hand_fp32_4x4`` ran
+``make gate-test`` passes on the netlist of the table above, with the RTL as it stands after the
+reset stages, the boundary registers and the layout splits. The test ``spmv_hand_fp32_4x4`` ran
 4,000 cycles on the gates of every part and the RTL of the block array and printed ``PASS``, in
-199 s of simulation at about 20 cycles a second. The target took 87 minutes with ``GATE_JOBS=2``,
-most of it in the 18 part libraries (8.9 GB on disk). The largest, ``irz_scale``, took 1,935 s
-(856 s of conversion and 853 s of C++ build) and 8.0 GB, the most that any step needed. The
-converter keeps its memory while the C++ of its library compiles. Three parts (``irz_spmm_src``,
-``irz_out_asm``, ``irz_gemm_feed``), synthesized in the same way, gave the same outputs cycle by
-cycle over 2,000 cycles of random inputs with resets as a Verilator build of the same netlists
-without libraries.
+123 s of simulation at about 33 cycles a second. The build of the test and its run took 365 s at a
+peak of 3.3 GB once the libraries were in place. The 18 part libraries were built one at a time
+(``GATE_JOBS=1``), most of them while other parts were still in synthesis, in 7,302 s together (9.0 GB on disk). The largest,
+``irz_scale``, took 1,505 s and 8.1 GB, the most that any step of the two checks needed, and
+``irz_accum`` took 921 s and 6.9 GB. The converter keeps its memory while the C++ of its library
+compiles. On the netlist of an earlier run, three parts (``irz_spmm_src``, ``irz_out_asm``,
+``irz_gemm_feed``) gave the same outputs cycle by cycle over 2,000 cycles of random inputs with
+resets as a Verilator build of the same netlists without libraries.
 
-``make gate-reset`` passes on the same netlist, run with the limit of 16 GB that is now the
-default. The cone of the control outputs holds 3,049,126 of the 5,127,559 cells, because data reaches the control outputs in this
-design: a zero result changes the structure of a sparse output, and the contents of the
-accumulator's RAMs and of the block array's operands reach the valid signals of their outputs.
-Started from x with every input at zero, every control output was known at the end of reset and in
-each of the 32 cycles after it, and after reset they read 0 for ARVALID, AWVALID, WVALID, PREADY,
-PSLVERR and ``irq_o`` and 1 for RREADY and BREADY. The target took 24 minutes beside a run of
-``.ci/run``, of which the cone took about 11, and ``iverilog`` held about 11 GB (seen with
-``ps``).
+``make gate-reset`` passes on the same netlist. The cone of the control outputs holds
+3,059,241 of the 5,202,603 cells, because data reaches the control outputs in this design: a zero
+result changes the structure of a sparse output, and the contents of the accumulator's RAMs and of
+the block array's operands reach the valid signals of their outputs. Started from x with every
+input at zero, every control output was known at the end of reset and in each of the 32 cycles
+after it, and after reset they read 0 for ARVALID, AWVALID, WVALID, PREADY, PSLVERR and ``irq_o``
+and 1 for RREADY and BREADY. The steps of the target were run one after another with its own
+commands, each started once the machine had the memory free. The cone and its primitives took
+150 s and 4.0 GB, the word-level Verilog of the block array 62 s, and the Icarus compile and run
+440 s at a peak of 11.5 GB.
 
 Two earlier forms of the cone did not compile in Icarus. With assignments for the cells, ``iverilog`` ran out
 of memory at 16 GB after 235 s. With primitives but one always block per flop, it held 9.8 GB and

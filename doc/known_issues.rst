@@ -19,14 +19,14 @@ Features not in this build
        that it must run again up to M6 to serve as a block of the top. The write engine around its two
        ports failed global routing with congestion at its first attempt, and a command check run was
        ended by the machine's memory limit in detailed routing. The others, about 48 hours on three
-       cores one after another, have not been run to the end. The netlist of the top at ``IrzTestCfg`` (5,127,559
-       cells without the block array, ``make gate``) passed the top-level test ``spmv_hand_fp32_4x4``
-       in Verilator (``make gate-test``) and the reset check in Icarus (``make gate-reset``), before
-       the RTL split of five layout pieces and before the reset stages and boundary registers. Neither
-       check has run on the present RTL. The reset check simulates only the cone of the control
-       outputs (3,049,126 cells), because Icarus cannot hold the whole netlist, and needs a memory
-       limit of 16 GB. The block array is RTL, not gates, in both checks, because its four block
-       units map to about 5.4 million cells. Only one top-level test has run on the gates.
+       cores one after another, have not been run to the end. The netlist of the top at ``IrzTestCfg`` (5,202,603
+       cells without the block array, ``make gate``) passes the reset check in Icarus
+       (``make gate-reset``) and the top-level test ``spmv_hand_fp32_4x4`` in Verilator
+       (``make gate-test``) on the present RTL. The reset check simulates only the
+       cone of the control outputs (3,059,241 cells), because Icarus cannot hold the whole netlist,
+       and needs a memory limit of 16 GB. The block array is RTL, not gates, in both checks, because
+       its four block units map to about 5.4 million cells. Only one top-level test runs on the
+       gates.
    * - Parent runs with blocks that hold blocks
      - Every unit now fits the limit with its blocks. The run of the block array (25,852 cells,
        with its 16 group buffer slices, four issue stages and four block units as blocks) and the
