@@ -342,8 +342,19 @@ def run_shared(bench, rows, jobs):
         log = os.path.join(found[0][4], "build.log") if found else copy
         if not any(result == "build_error" for result in results.values()):
             log = os.path.join(found[0][4], "logs") if found else copy
-        return "sanity run failed: %s (%s)" % (", ".join(failing), log), copy, None
+        return "sanity run failed: %s (%s)%s" % (", ".join(failing), log, first_error(log)), copy, None
     return "", copy, found[0]
+
+
+def first_error(log):
+    """The first error line of a build log, so that a report read without the log gives the cause."""
+    if not os.path.isfile(log):
+        return ""
+    with open(log, errors="replace") as handle:
+        for line in handle:
+            if re.search(r"%Error|error:|No space left|Killed|Cannot allocate", line):
+                return ": " + line.strip()[:200]
+    return ""
 
 
 def run_guarded(row, copy, bench):
