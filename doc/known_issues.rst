@@ -259,8 +259,8 @@ Weaknesses
        record's AW is seen is accepted with either outcome, however early it was written.
    * - Abort of a command that has met an error
      - A command that has stopped on an error keeps its error status when an abort arrives during its
-       drain (doc/interface.rst, Abort), as the timed race streams show: 22 records kept READ_ERROR,
-       WRITE_ERROR, BAD_ROWPTR or BAD_COLIDX with their W beat 42 to 1,412 cycles after the abort
+       drain (doc/interface.rst, Abort), as the timed race streams show: 25 records kept READ_ERROR,
+       WRITE_ERROR, BAD_ROWPTR or BAD_COLIDX with their W beat 8 to 1,412 cycles after the abort
        write (for example ``race_onyx``, seed 8209, queue 3, record 9). The specification gives no
        cycle in which an abort takes effect, so the checker accepts both outcomes for every abort
        written before the record's AW, and does not yet require the error status where the error

@@ -965,14 +965,16 @@ of cycles after it (``wait_event``):
   fewer than 40 elements), abort 0 to 249 cycles after the W handshake of its last output beat, or
   0 to 39 cycles after its record AW;
 * reset: one or two commands posted on each of three to five queues, the first a short DOT, and on
-  about 60% of the resets a disabled queue with one to three descriptors aborted just before.
+  about 60% of the resets a disabled queue with one to three descriptors aborted just before. A
+  chosen queue that an earlier race left halted is resumed first.
   ``rst_ni`` is pulled low 0 to 99 cycles after the record AW of the first queue. With the default
   write memory a B response comes 40 to 80 cycles after its last W beat, so the record is often
   still in flight.
 
 Each race is preceded by zero to two commands on other queues. A victim that ends in an error,
 OVERFLOW or BAD_DESCRIPTOR has an OK command ahead of it in about a third of the races and up to
-two behind it. The reference model runs the commands cut off by a reset to give their records and
+two behind it. No command is placed ahead on a queue whose completion ring holds two records,
+because its record is consumed only after the abort and the victim could not start before it. The reference model runs the commands cut off by a reset to give their records and
 outputs, which become ``mem_if`` lines guarded by the sequence number, tag and phase of the record
 slot in the old ring. Every command kind also meets a must-read error without an abort in each
 stream, so a read error that is not followed by the end of its command stops the run at the
@@ -1038,13 +1040,14 @@ commands and errors on may-read beats, at lower rates.
 ``python3 gen_race.py --seeds first:last --out dir --list file``, run in ``dv/model``, writes further
 streams under the names ``race_s<seed>``, whose mix and memory timing are drawn from the seed.
 
-The 12 streams passed, each in 22 to 222 seconds of simulation with four simulations side by side.
-The design took both outcomes of every race. A record that kept OK or OVERFLOW had its W beat at
-least 4 cycles before the abort write, and one that became ABORTED at least 10 cycles after it. An
-error status was kept by 22 records whose W beat came 42 to 1,412 cycles after the abort write,
-because the design does not turn a command that has met an error into ABORTED while it drains (see
-the known issues). Across the resets, 150 guarded beats were found with their record in memory and
-checked.
+The 12 streams passed, each in 9 to 135 seconds of simulation with three simulations side by side,
+and every armed event came (the host prints ``event <name> not seen`` when one does not). Every
+kind of race other than the read error took both outcomes. All 31 read error races kept
+READ_ERROR. A record that kept OK or OVERFLOW had its W beat at least 4 cycles before the abort
+write, and one that became ABORTED at least 10 cycles after it. An error status was kept by 25
+records whose W beat came 8 to 1,412 cycles after the abort write, because the design does not turn
+a command that has met an error into ABORTED while it drains (see the known issues). Across the
+resets, 188 guarded beats were found with their record in memory and checked.
 111 further streams (``race_s8300`` to ``race_s8411`` without ``race_s8408``, which was stopped)
 passed on the same testbench before the abort distance report was added, with 2,862 guarded beats
 checked, and READ_ERROR kept in 190 of 196 read error races.

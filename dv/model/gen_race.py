@@ -185,7 +185,10 @@ class Race(Stress):
         if q is None:
             return False
         ahead = None
-        if rng.random() < 0.35 or cause == "bad_descriptor" and rng.random() < 0.7:
+        # no command ahead on a ring of two records, because its record is read only after the
+        # abort and would hold the one free slot, so the victim would wait instead of racing
+        wants_ahead = rng.random() < 0.35 or cause == "bad_descriptor" and rng.random() < 0.7
+        if wants_ahead and self.ring[q] > 2:
             ahead = self.short_command() if rng.random() < 0.5 else self.ok_command()
         victim = self.halting_victim(cause, kind, dtype)
         if victim is None:
@@ -322,6 +325,11 @@ class Race(Stress):
             rng.integers(3, 6))), replace=False)]
         case.comment("before command %d: reset with commands on queues %s and a record in flight"
                      % (index, " ".join("%x" % q for q in chosen)))
+
+        # a queue left halted by an earlier race would hold its commands back until the reset
+        for q in chosen:
+            if case.queues.queues[q].halted:
+                case.resume(q)
         posted = []
         for position, q in enumerate(chosen):
             count = int(rng.integers(1, 3))
