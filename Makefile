@@ -340,6 +340,16 @@ pnr:
 	done
 	@$(PYTHON) syn/pnr_table.py $(addprefix $(BUILD)/pnr-,$(or $(UNIT),$(PNR_UNITS)))
 
+# a run is valid while its digest matches the tree: the sources of its file list, its parameters,
+# flow settings and blocks, syn/config.mk and syn/constraint.sdc (syn/pnr_table.py compares them)
+pnr_inputs = Cfg $(PNR_CFG) $(PNR_PARAMS_$(1)) $(subst $(CURDIR)/,,$(PNR_FLOW_$(1))) \
+             $(call pnr_layer,$(1)) $(PNR_BLOCKS_$(1)) $(if $(PNR_BLOCKS_$(1)),$(PNR_HALO))
+
+pnr-digest-%:
+	@files="$$($(PYTHON) dv/run_tests.py --list-files rtl/common.f $(call pnr_list,$*))"; \
+	{ echo '$(call pnr_inputs,$*)'; sha256sum $$files syn/config.mk syn/constraint.sdc | sed 's| $(CURDIR)/| |'; } | \
+	  sha256sum | cut -d ' ' -f 1
+
 # a block ends with its abstract, which its parent reads
 pnr-one-%:
 	@[ -n "$(call pnr_list,$*)" ] || { echo "no file list holds $(call pnr_top,$*)"; exit 1; }
@@ -347,6 +357,7 @@ pnr-one-%:
 	  [ -s $$file ] || { echo "block abstract $$file is missing, lay out the block first"; exit 1; }; \
 	done
 	@rm -rf $(BUILD)/pnr-$*; mkdir -p $(BUILD)/pnr-$*
+	@$(MAKE) -s --no-print-directory pnr-digest-$* > $(BUILD)/pnr-$*/inputs.sha256
 	@files="$$($(PYTHON) dv/run_tests.py --list-files rtl/common.f $(call pnr_list,$*))"; \
 	$(call pnr_flow,$*) IRZ_VERILOG_FILES="$$files" > $(BUILD)/pnr-$*/flow.log 2>&1 && \
 	$(call pnr_flow,$*) IRZ_VERILOG_FILES="$$files" RUN_SCRIPT=$(abspath syn/pnr_report.tcl) run \

@@ -959,6 +959,15 @@ negative at WC or BC. A missing report, a missing figure, a figure given twice, 
 infinity (a corner without constrained paths) or a line that cannot be parsed fails the target, as
 does a run that misses a check.
 
+Each run writes a digest of its inputs to ``build/pnr-<name>/inputs.sha256`` before the flow starts.
+It covers the content of every source file of the run's file list, ``Cfg``, ``PNR_PARAMS_<name>``,
+``PNR_FLOW_<name>``, the routing layer, the blocks and their halo, ``syn/config.mk`` and
+``syn/constraint.sdc``. ``make pnr-digest-<name>`` prints the digest of the present tree, and
+``syn/pnr_table.py`` compares the two in its last column (``same``, ``changed`` or ``no digest``). A
+run whose digest is the same still stands for the present tree, so results can be gathered over
+several commits. The digest takes the whole file list of the unit that holds a block, so a change
+anywhere in that list marks the block as changed.
+
 Layout configuration
 ~~~~~~~~~~~~~~~~~~~~
 

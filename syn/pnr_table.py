@@ -4,9 +4,11 @@ import glob
 import math
 import os
 import re
+import subprocess
 import sys
 
 CORNERS = ("WC", "BC")
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 
 
 def unit_figures(folder):
@@ -46,10 +48,20 @@ def unit_figures(folder):
     return figures
 
 
+def inputs_state(folder, unit):
+    try:
+        recorded = open(os.path.join(folder, "inputs.sha256")).read().strip()
+    except OSError:
+        return "no digest"
+    command = ["make", "-s", "--no-print-directory", "-C", ROOT, f"pnr-digest-{unit}"]
+    present = subprocess.run(command, capture_output=True, text=True).stdout.strip()
+    return "same" if recorded == present else "changed"
+
+
 def main():
     header = ["unit", "cells", "area um2"]
     header += [f"{check} {corner} ps" for corner in CORNERS for check in ("setup", "hold")]
-    header += ["unrouted", "drc", "result"]
+    header += ["unrouted", "drc", "result", "inputs"]
     print(" | ".join(header))
     errors = 0
     misses = 0
@@ -58,7 +70,7 @@ def main():
         try:
             figures = unit_figures(folder)
         except (OSError, ValueError) as error:
-            print(f"{unit} | ERROR {error}")
+            print(f"{unit} | ERROR {error} | {inputs_state(folder, unit)}")
             errors += 1
             continue
         slacks = [figures[f"{check} {corner}"] for corner in CORNERS for check in ("setup", "hold")]
@@ -67,6 +79,7 @@ def main():
         row = [unit, f"{figures['cells']:,.0f}", f"{figures['area']:,.1f}"]
         row += [f"{slack:+,.1f}" for slack in slacks]
         row += [f"{figures['unrouted']:.0f}", f"{figures['drc']:.0f}", "MET" if met else "MISS"]
+        row += [inputs_state(folder, unit)]
         print(" | ".join(row))
     print(f"{len(sys.argv) - 1 - errors - misses} met, {misses} missed, {errors} failed to report")
     return 1 if errors or misses or len(sys.argv) < 2 else 0
