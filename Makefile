@@ -309,6 +309,9 @@ PNR_FLOW_wr_engine_port := $(PNR_PINS) CORE_UTILIZATION=30 MACRO_PLACE_HALO="4 4
 # detailed routing of the write engine was ended by the memory limit at 12.9 GB, a fifth of the way
 # through its first pass, beside another layout; the router's memory grows with its threads
 PNR_FLOW_wr_engine := $(PNR_PINS) NUM_CORES=2
+# the core of the command processor, sized for its 17 blocks and their halos, is larger than the
+# write engine's, so it is routed on two threads for the same reason
+PNR_FLOW_cmd_proc := NUM_CORES=2
 PNR_FLOW_cmd_queue := $(PNR_PINS)
 PNR_FLOW_spmv_unit_issue := $(PNR_PINS)
 PNR_FLOW_spmm_gather_pack_emit := $(PNR_PINS)
