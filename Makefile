@@ -306,7 +306,7 @@ PNR_PINS := PLACE_PINS_ARGS="-min_distance 1 -min_distance_in_tracks"
 # routing up to M5, so the port takes 30% and wider macro halos; hold repair keeps a margin, because
 # routing left -4.0 ps at BC on the write data of a register file, whose hold time is 50 ps
 PNR_FLOW_wr_engine_port := $(PNR_PINS) CORE_UTILIZATION=30 MACRO_PLACE_HALO="4 4" HOLD_SLACK_MARGIN=10
-# detailed routing of the write engine was ended by the memory limit at 12.9 GB, a fifth of the way
+# detailed routing of the write engine was ended by the memory limit at 12.3 GB, a fifth of the way
 # through its first pass, beside another layout; the router's memory grows with its threads
 PNR_FLOW_wr_engine := $(PNR_PINS) NUM_CORES=2
 # the core of the command processor, sized for its 17 blocks and their halos, is larger than the

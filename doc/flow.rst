@@ -1471,6 +1471,38 @@ three cores (``PNR_CORES``).
      - 0
      - 0
      - 42 min
+   * - ``cmd_queue (two cores)``
+     - 3,032
+     - 341.0
+     - +924.6, +1,338.0
+     - +15.1, +16.8
+     - 0
+     - 0
+     - 15 min
+   * - ``spmv_idx_buf``
+     - 24,630
+     - 5,644.2
+     - +1,248.3, +1,564.4
+     - +33.1, +3.1
+     - 0
+     - 0
+     - 44 min
+   * - ``cmd_check``
+     - 41,080
+     - 4,903.0
+     - +930.7, +1,639.2
+     - +15.4, +13.0
+     - 0
+     - 0
+     - 98 min
+   * - ``mac_int8``
+     - 1,686
+     - 204.7
+     - +1,410.1, +1,851.1
+     - +25.0, +21.0
+     - 0
+     - 0
+     - 5 min
    * - ``glue`` (two cores)
      - 8,868
      - 704.7
@@ -1491,6 +1523,21 @@ database (22,220 cells, 4,564.5 um2, no unrouted net and no DRC violation) misse
 the row above, keeps the platform grid, routes up to M6 and repairs hold with a margin of 10 ps
 (``HOLD_SLACK_MARGIN``). It meets every check, with a peak of 9.3 GB in detailed routing, which took
 28 of its 42 minutes.
+
+The command check met every check at its second attempt, with a peak of 11.0 GB in detailed routing,
+which took 83 of its 98 minutes. Its first attempt was ended by the machine's memory limit in
+detailed routing, while other jobs held memory.
+
+The second attempt at the write engine, the first with the present flow for parents, placed and
+routed globally with no overflow, and setup slack after repair was +644.7 ps at WC. Detailed routing
+was then ended by the memory limit at 12.3 GB, a fifth of the way through its first pass, while the
+command check was routed beside it at 10.9 GB. The router's memory grew from 5.4 GB to 11.5 GB
+between the first and second tenths of that pass, against 2.7 GB and 5.2 GB for the SpMV index
+buffer. A parent's core holds its blocks with their halos, so its routing grid is about four times
+that of a block with as many nets (562 by 320 gcells against 213 by 213 for the write port), and the
+router's memory grows with its threads. The write engine and the command processor, whose core holds
+17 blocks, therefore route on two threads (``NUM_CORES`` in ``PNR_FLOW_<name>``), and no other
+detailed routing should run beside a parent.
 
 Earlier layouts of pieces
 ~~~~~~~~~~~~~~~~~~~~~~~~~

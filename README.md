@@ -213,28 +213,39 @@ Every run of the plan is now within the limit. The block array and the SpMV path
 hold blocks and have no run in the plan yet (doc/known_issues.rst). syn/pnr_table.py reads the
 reports of each run:
 
-| run | cells | area (um2) | setup WC / BC (ps) | hold WC / BC (ps) | unrouted nets | DRC | measured by |
-|---|---|---|---|---|---|---|---|
-| irz_spmm_src (SPMM window source, whole unit, at `IrzTestCfg`) | 26,018 | 4,783.1 | +1,097.9 / +1,670.8 | +21.0 / +7.1 | 0 | 0 | `make pnr UNIT=spmm_src` (40 min with 3 cores, 9.3 GB) |
-| irz_wr_engine_port (write port, block of the write engine) | 22,516 | 4,580.8 | +1,399.8 / +1,581.7 | +31.9 / +6.9 | 0 | 0 | `make pnr UNIT=wr_engine_port` (42 min with 3 cores) |
-| irz_cmd_queue (command queue, block of the command processor) | 3,032 | 341.0 | +924.6 / +1,338.0 | +15.1 / +16.8 | 0 | 0 | `make pnr UNIT=cmd_queue` (15 min with 2 cores) |
-| irz_spmv_idx_buf (index buffer, block of the SpMV unit) | 24,630 | 5,644.2 | +1,248.3 / +1,564.4 | +33.1 / +3.1 | 0 | 0 | `make pnr UNIT=spmv_idx_buf` (44 min with 3 cores) |
-| irz_spgemm_top, its glue alone with the units' links as ports | 8,868 | 704.7 | +1,194.1 / +1,525.6 | +7.5 / +10.9 | 0 | 0 | `make pnr UNIT=glue` (83 min with 2 cores, 7.0 GB) |
+| run | configuration | cells | area (um2) | setup WC / BC (ps) | hold WC / BC (ps) | unrouted nets | DRC | run time, peak memory | measured by |
+|---|---|---|---|---|---|---|---|---|---|
+| irz_spmm_src (SPMM window source, whole unit) | `IrzTestCfg`, up to M7 | 26,018 | 4,783.1 | +1,097.9 / +1,670.8 | +21.0 / +7.1 | 0 | 0 | 40 min on 3 cores, 9.3 GB | `make pnr UNIT=spmm_src` |
+| irz_wr_engine_port (write port, block of the write engine) | `IrzLayoutCfg` | 22,516 | 4,580.8 | +1,399.8 / +1,581.7 | +31.9 / +6.9 | 0 | 0 | 42 min on 3 cores, 9.1 GB | `make pnr UNIT=wr_engine_port` |
+| irz_cmd_queue (command queue, block of the command processor) | `IrzLayoutCfg` | 3,032 | 341.0 | +924.6 / +1,338.0 | +15.1 / +16.8 | 0 | 0 | 15 min on 2 cores, 1.7 GB | `make pnr UNIT=cmd_queue` |
+| irz_spmv_idx_buf (index buffer, block of the SpMV unit) | `IrzLayoutCfg` | 24,630 | 5,644.2 | +1,248.3 / +1,564.4 | +33.1 / +3.1 | 0 | 0 | 44 min on 3 cores, 8.5 GB | `make pnr UNIT=spmv_idx_buf` |
+| irz_cmd_check (descriptor check, block of the command processor) | `IrzLayoutCfg` | 41,080 | 4,903.0 | +930.7 / +1,639.2 | +15.4 / +13.0 | 0 | 0 | 98 min on 3 cores, 11.0 GB | `make pnr UNIT=cmd_check` |
+| irz_mac_int8 (INT8 lane, block of the block unit) | `IrzLayoutCfg` | 1,686 | 204.7 | +1,410.1 / +1,851.1 | +25.0 / +21.0 | 0 | 0 | 5 min on 3 cores, 1.6 GB | `make pnr UNIT=mac_int8` |
+| irz_spgemm_top, its glue alone with the units' links as ports | `IrzLayoutCfg` | 8,868 | 704.7 | +1,194.1 / +1,525.6 | +7.5 / +10.9 | 0 | 0 | 83 min on 2 cores, 7.0 GB | `make pnr UNIT=glue` |
+
+Run time is the sum of the flow's steps and peak memory the largest of any step, both from the
+flow's logs. Each run writes a digest of its inputs, and syn/pnr_table.py shows whether it still
+matches the tree (doc/flow.rst, Layout), so results taken at several commits stand for the present
+RTL only where it does. The write port, the command queue and the SpMV index buffer were laid out at
+an earlier commit, before digests were written. Since then only the package and the scaling stage
+files in the SpMV path's file list have changed, and synthesis of the three gives the same netlists
+as at that commit, but their runs carry no digest.
 
 The write port met every check at its third attempt. The first stopped in global routing with
 congestion, and the second, with a power grid that stopped at M5, missed hold at BC by 4.0 ps and
-failed the flow's power grid check (doc/flow.rst, Layout results). irz_spmm_src was laid out whole at
-`IrzTestCfg`, before `IrzLayoutCfg` was defined; the two differ in no parameter that it reads. It
-routes up to M7 and must run again up to M6 to serve as a block of the top. The top's glue met every
-check on its own, with the units cut out. The first run of the write engine around its two ports
-left 36.6% of its routing tiles overflowed after global placement and still had about 20,000
+failed the flow's power grid check (doc/flow.rst, Layout results). irz_spmm_src was laid out whole
+before `IrzLayoutCfg` was defined, and the two configurations differ in no parameter that it reads.
+It routes up to M7 and must run again up to M6 to serve as a block of the top. The top's glue met
+every check on its own, with the units cut out. The first run of the write engine around its two
+ports left 36.6% of its routing tiles overflowed after global placement and still had about 20,000
 overflowed tiles after 30 rounds of global routing, when it was stopped. The flow for parents was
-changed after it (doc/flow.rst, Levels of blocks), and its second attempt has not run. The command
-queue and the SpMV index buffer were laid out from the RTL before the layout splits of the other
-units, which do not touch them.
-A run of the command check was ended by the machine's memory limit in detailed routing, while other
-jobs held memory, and runs again. No other unit has run. Earlier layouts of 17 submodule pieces at `IrzTestCfg`, which do not lay out their parents'
-logic, are listed in doc/flow.rst.
+changed after it (doc/flow.rst, Levels of blocks). The second attempt routed globally with no
+overflow and +644.7 ps of setup slack at WC, and its detailed routing was ended by the machine's
+memory limit at 12.3 GB, a fifth of the way through the first pass, while the command check was
+routed beside it. The next attempt routes on two threads. The command check met every check at its
+second attempt, after the first had been ended by the memory limit in detailed routing. No parent
+has been laid out to the end. Earlier layouts of 17 submodule pieces at `IrzTestCfg`, which do not
+lay out their parents' logic, are listed in doc/flow.rst.
 
 `make gate` synthesizes the top at `IrzTestCfg` in parts (5,202,603 cells, 64 minutes with
 `GATE_SYNTH_JOBS=2`, 2.7 GB in the largest Yosys run), with the block array kept as RTL because its
