@@ -1503,6 +1503,14 @@ three cores (``PNR_CORES``).
      - 0
      - 0
      - 5 min
+   * - ``out_value_queue``
+     - 21,633
+     - 3,275.0
+     - +1,226.1, +1,705.5
+     - +13.2, +14.3
+     - 0
+     - 0
+     - 34 min
    * - ``glue`` (two cores)
      - 8,868
      - 704.7
@@ -1538,6 +1546,10 @@ that of a block with as many nets (562 by 320 gcells against 213 by 213 for the 
 router's memory grows with its threads. The write engine and the command processor, whose core holds
 17 blocks, therefore route on two threads (``NUM_CORES`` in ``PNR_FLOW_<name>``), and no other
 detailed routing should run beside a parent.
+
+The command processor's core came to 282 by 433 um at 29.5% utilization, from 32,678 um2 of blocks and
+3,303 um2 of its own cells. Its global routing left no overflow, with +416.9 ps of setup slack at WC
+after repair.
 
 Earlier layouts of pieces
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -14,16 +14,16 @@ Features not in this build
      - Reason
    * - ``make pnr``, ``make gate``
      - Not complete. The layout plan in doc/flow.rst holds 72 runs within the limit at
-       ``IrzLayoutCfg``. Seven have been laid out and meet every check: the write port (at its third
+       ``IrzLayoutCfg``. Eight have been laid out and meet every check: the write port (at its third
        attempt), a command queue, the SpMV index buffer, the command check (at its second), the INT8
-       lane of the block unit, the top's glue alone, and irz_spmm_src whole, routed up to M7, so that
+       lane of the block unit, the value queue of the output assembler, the top's glue alone, and irz_spmm_src whole, routed up to M7, so that
        it must run again up to M6 to serve as a block of the top. No parent has been laid out to the
        end. The write engine around its two ports failed twice. The first attempt stopped in global
        routing with congestion, under the earlier flow for parents. The second routed globally with
        no overflow and +644.7 ps of setup slack at WC, its best figure, and was ended by the machine's
        memory limit at 12.3 GB in detailed routing, beside another layout. A third attempt on two
-       threads is prepared and has not run. The command processor runs on two threads and the output
-       assembler's run follows its value queue. The others have not been run. The netlist of the top at ``IrzTestCfg`` (5,202,603
+       threads is prepared and has not run. The runs of the command processor (on two threads) and
+       the output assembler have not ended. The others have not been run. The netlist of the top at ``IrzTestCfg`` (5,202,603
        cells without the block array, ``make gate``) passes the reset check in Icarus
        (``make gate-reset``) and the top-level test ``spmv_hand_fp32_4x4`` in Verilator
        (``make gate-test``) on the present RTL. The reset check simulates only the
