@@ -1549,7 +1549,10 @@ detailed routing should run beside a parent.
 
 The command processor's core came to 282 by 433 um at 29.5% utilization, from 32,678 um2 of blocks and
 3,303 um2 of its own cells. Its global routing left no overflow, with +416.9 ps of setup slack at WC
-after repair.
+after repair. Detailed routing on two threads then held 19.7 GB a tenth of the way through its first
+pass, with no other layout routing beside it, so the memory of a parent's routing follows the size
+of its core more than its threads or its own cells. Halving the halo or the channels between blocks
+would shrink that core, at the cost of the routing margin that the halo of 15 um was chosen for.
 
 Earlier layouts of pieces
 ~~~~~~~~~~~~~~~~~~~~~~~~~
