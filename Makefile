@@ -306,7 +306,12 @@ PNR_PINS := PLACE_PINS_ARGS="-min_distance 1 -min_distance_in_tracks"
 # routing up to M5, so the port takes 30% and wider macro halos; hold repair keeps a margin, because
 # routing left -4.0 ps at BC on the write data of a register file, whose hold time is 50 ps
 PNR_FLOW_wr_engine_port := $(PNR_PINS) CORE_UTILIZATION=30 MACRO_PLACE_HALO="4 4" HOLD_SLACK_MARGIN=10
-PNR_FLOW_wr_engine := $(PNR_PINS)
+# detailed routing of the write engine was ended by the memory limit at 12.3 GB, a fifth of the way
+# through its first pass, beside another layout; the router's memory grows with its threads
+PNR_FLOW_wr_engine := $(PNR_PINS) NUM_CORES=2
+# the core of the command processor, sized for its 17 blocks and their halos, is larger than the
+# write engine's, so it is routed on two threads for the same reason
+PNR_FLOW_cmd_proc := NUM_CORES=2
 PNR_FLOW_cmd_queue := $(PNR_PINS)
 PNR_FLOW_spmv_unit_issue := $(PNR_PINS)
 PNR_FLOW_spmm_gather_pack_emit := $(PNR_PINS)
@@ -340,6 +345,16 @@ pnr:
 	done
 	@$(PYTHON) syn/pnr_table.py $(addprefix $(BUILD)/pnr-,$(or $(UNIT),$(PNR_UNITS)))
 
+# a run is valid while its digest matches the tree: the sources of its file list, its parameters,
+# flow settings and blocks, syn/config.mk and syn/constraint.sdc (syn/pnr_table.py compares them)
+pnr_inputs = Cfg $(PNR_CFG) $(PNR_PARAMS_$(1)) $(subst $(CURDIR)/,,$(PNR_FLOW_$(1))) \
+             $(call pnr_layer,$(1)) $(PNR_BLOCKS_$(1)) $(if $(PNR_BLOCKS_$(1)),$(PNR_HALO))
+
+pnr-digest-%:
+	@files="$$($(PYTHON) dv/run_tests.py --list-files rtl/common.f $(call pnr_list,$*))"; \
+	{ echo '$(call pnr_inputs,$*)'; sha256sum $$files syn/config.mk syn/constraint.sdc | sed 's| $(CURDIR)/| |'; } | \
+	  sha256sum | cut -d ' ' -f 1
+
 # a block ends with its abstract, which its parent reads
 pnr-one-%:
 	@[ -n "$(call pnr_list,$*)" ] || { echo "no file list holds $(call pnr_top,$*)"; exit 1; }
@@ -347,6 +362,7 @@ pnr-one-%:
 	  [ -s $$file ] || { echo "block abstract $$file is missing, lay out the block first"; exit 1; }; \
 	done
 	@rm -rf $(BUILD)/pnr-$*; mkdir -p $(BUILD)/pnr-$*
+	@$(MAKE) -s --no-print-directory pnr-digest-$* > $(BUILD)/pnr-$*/inputs.sha256
 	@files="$$($(PYTHON) dv/run_tests.py --list-files rtl/common.f $(call pnr_list,$*))"; \
 	$(call pnr_flow,$*) IRZ_VERILOG_FILES="$$files" > $(BUILD)/pnr-$*/flow.log 2>&1 && \
 	$(call pnr_flow,$*) IRZ_VERILOG_FILES="$$files" RUN_SCRIPT=$(abspath syn/pnr_report.tcl) run \

@@ -959,6 +959,15 @@ negative at WC or BC. A missing report, a missing figure, a figure given twice, 
 infinity (a corner without constrained paths) or a line that cannot be parsed fails the target, as
 does a run that misses a check.
 
+Each run writes a digest of its inputs to ``build/pnr-<name>/inputs.sha256`` before the flow starts.
+It covers the content of every source file of the run's file list, ``Cfg``, ``PNR_PARAMS_<name>``,
+``PNR_FLOW_<name>``, the routing layer, the blocks and their halo, ``syn/config.mk`` and
+``syn/constraint.sdc``. ``make pnr-digest-<name>`` prints the digest of the present tree, and
+``syn/pnr_table.py`` compares the two in its last column (``same``, ``changed`` or ``no digest``). A
+run whose digest is the same still stands for the present tree, so results can be gathered over
+several commits. The digest takes the whole file list of the unit that holds a block, so a change
+anywhere in that list marks the block as changed.
+
 Layout configuration
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -1462,6 +1471,46 @@ three cores (``PNR_CORES``).
      - 0
      - 0
      - 42 min
+   * - ``cmd_queue (two cores)``
+     - 3,032
+     - 341.0
+     - +924.6, +1,338.0
+     - +15.1, +16.8
+     - 0
+     - 0
+     - 15 min
+   * - ``spmv_idx_buf``
+     - 24,630
+     - 5,644.2
+     - +1,248.3, +1,564.4
+     - +33.1, +3.1
+     - 0
+     - 0
+     - 44 min
+   * - ``cmd_check``
+     - 41,080
+     - 4,903.0
+     - +930.7, +1,639.2
+     - +15.4, +13.0
+     - 0
+     - 0
+     - 98 min
+   * - ``mac_int8``
+     - 1,686
+     - 204.7
+     - +1,410.1, +1,851.1
+     - +25.0, +21.0
+     - 0
+     - 0
+     - 5 min
+   * - ``out_value_queue``
+     - 21,633
+     - 3,275.0
+     - +1,226.1, +1,705.5
+     - +13.2, +14.3
+     - 0
+     - 0
+     - 34 min
    * - ``glue`` (two cores)
      - 8,868
      - 704.7
@@ -1482,6 +1531,28 @@ database (22,220 cells, 4,564.5 um2, no unrouted net and no DRC violation) misse
 the row above, keeps the platform grid, routes up to M6 and repairs hold with a margin of 10 ps
 (``HOLD_SLACK_MARGIN``). It meets every check, with a peak of 9.3 GB in detailed routing, which took
 28 of its 42 minutes.
+
+The command check met every check at its second attempt, with a peak of 11.0 GB in detailed routing,
+which took 83 of its 98 minutes. Its first attempt was ended by the machine's memory limit in
+detailed routing, while other jobs held memory.
+
+The second attempt at the write engine, the first with the present flow for parents, placed and
+routed globally with no overflow, and setup slack after repair was +644.7 ps at WC. Detailed routing
+was then ended by the memory limit at 12.3 GB, a fifth of the way through its first pass, while the
+command check was routed beside it at 10.9 GB. The router's memory grew from 5.4 GB to 11.5 GB
+between the first and second tenths of that pass, against 2.7 GB and 5.2 GB for the SpMV index
+buffer. A parent's core holds its blocks with their halos, so its routing grid is about four times
+that of a block with as many nets (562 by 320 gcells against 213 by 213 for the write port), and the
+router's memory grows with its threads. The write engine and the command processor, whose core holds
+17 blocks, therefore route on two threads (``NUM_CORES`` in ``PNR_FLOW_<name>``), and no other
+detailed routing should run beside a parent.
+
+The command processor's core came to 282 by 433 um at 29.5% utilization, from 32,678 um2 of blocks and
+3,303 um2 of its own cells. Its global routing left no overflow, with +416.9 ps of setup slack at WC
+after repair. Detailed routing on two threads then held 19.7 GB a tenth of the way through its first
+pass, with no other layout routing beside it, so the memory of a parent's routing follows the size
+of its core more than its threads or its own cells. Halving the halo or the channels between blocks
+would shrink that core, at the cost of the routing margin that the halo of 15 um was chosen for.
 
 Earlier layouts of pieces
 ~~~~~~~~~~~~~~~~~~~~~~~~~
