@@ -22,8 +22,13 @@ Features not in this build
        routing with congestion, under the earlier flow for parents. The second routed globally with
        no overflow and +644.7 ps of setup slack at WC, its best figure, and was ended by the machine's
        memory limit at 12.3 GB in detailed routing, beside another layout. A third attempt on two
-       threads is prepared and has not run. The runs of the command processor (on two threads) and
-       the output assembler have not ended. The others have not been run. The netlist of the top at ``IrzTestCfg`` (5,202,603
+       threads is prepared and has not run. The command processor's first attempt routed globally
+       with no overflow and +416.9 ps of setup slack at WC, its best figure, and was stopped in
+       detailed routing at 19.7 GB, a tenth of the way through the first pass, because the machine
+       cannot hold it beside its other jobs. A parent's routing memory follows its core, so the
+       parents need a smaller core (halo or channels between blocks) before they can be routed
+       here. The output assembler's first run was stopped in global routing. The others have not
+       been run. The netlist of the top at ``IrzTestCfg`` (5,202,603
        cells without the block array, ``make gate``) passes the reset check in Icarus
        (``make gate-reset``) and the top-level test ``spmv_hand_fp32_4x4`` in Verilator
        (``make gate-test``) on the present RTL. The reset check simulates only the

@@ -244,8 +244,14 @@ changed after it (doc/flow.rst, Levels of blocks). The second attempt routed glo
 overflow and +644.7 ps of setup slack at WC, and its detailed routing was ended by the machine's
 memory limit at 12.3 GB, a fifth of the way through the first pass, while the command check was
 routed beside it. The next attempt routes on two threads. The command check met every check at its
-second attempt, after the first had been ended by the memory limit in detailed routing. No parent
-has been laid out to the end. Earlier layouts of 17 submodule pieces at `IrzTestCfg`, which do not
+second attempt, after the first had been ended by the memory limit in detailed routing. The first
+attempt of the command processor routed globally with no overflow and +416.9 ps of setup slack at
+WC. Its detailed routing on two threads held 19.7 GB a tenth of the way through the first pass, and
+it was stopped there, because it could not finish in the memory that is left beside the other jobs
+of this machine. Its core (282 by 433 um) is sized for 17 blocks and their halos, and the routing
+memory of a parent follows that size, so the parents need a smaller core before they can be routed
+here. The output assembler's first run was stopped in global routing with it. No parent has been
+laid out to the end. Earlier layouts of 17 submodule pieces at `IrzTestCfg`, which do not
 lay out their parents' logic, are listed in doc/flow.rst.
 
 `make gate` synthesizes the top at `IrzTestCfg` in parts (5,202,603 cells, 64 minutes with
