@@ -1503,6 +1503,14 @@ three cores (``PNR_CORES``).
      - 0
      - 0
      - 5 min
+   * - ``vec_int8_lane``
+     - 3,445
+     - 403.0
+     - +1,282.8, +1,780.0
+     - +71.7, +44.5
+     - 0
+     - 0
+     - 5 min
    * - ``out_value_queue``
      - 21,633
      - 3,275.0

@@ -221,6 +221,7 @@ reports of each run:
 | irz_spmv_idx_buf (index buffer, block of the SpMV unit) | `IrzLayoutCfg` | 24,630 | 5,644.2 | +1,248.3 / +1,564.4 | +33.1 / +3.1 | 0 | 0 | 44 min on 3 cores, 8.5 GB | `make pnr UNIT=spmv_idx_buf` |
 | irz_cmd_check (descriptor check, block of the command processor) | `IrzLayoutCfg` | 41,080 | 4,903.0 | +930.7 / +1,639.2 | +15.4 / +13.0 | 0 | 0 | 98 min on 3 cores, 11.0 GB | `make pnr UNIT=cmd_check` |
 | irz_mac_int8 (INT8 lane, block of the block unit) | `IrzLayoutCfg` | 1,686 | 204.7 | +1,410.1 / +1,851.1 | +25.0 / +21.0 | 0 | 0 | 5 min on 3 cores, 1.6 GB | `make pnr UNIT=mac_int8` |
+| irz_vec_int8_lane (INT8 lane, block of the vector unit) | `IrzLayoutCfg` | 3,445 | 403.0 | +1,282.8 / +1,780.0 | +71.7 / +44.5 | 0 | 0 | 5 min on 3 cores, 2.1 GB | `make pnr UNIT=vec_int8_lane` |
 | irz_out_value_queue (value queue, block of the output assembler) | `IrzLayoutCfg` | 21,633 | 3,275.0 | +1,226.1 / +1,705.5 | +13.2 / +14.3 | 0 | 0 | 34 min on 3 cores, 7.3 GB | `make pnr UNIT=out_value_queue` |
 | irz_spgemm_top, its glue alone with the units' links as ports | `IrzLayoutCfg` | 8,868 | 704.7 | +1,194.1 / +1,525.6 | +7.5 / +10.9 | 0 | 0 | 83 min on 2 cores, 7.0 GB | `make pnr UNIT=glue` |
 
