@@ -1511,6 +1511,14 @@ three cores (``PNR_CORES``).
      - 0
      - 0
      - 5 min
+   * - ``block_stage_delay``
+     - 10,099
+     - 1,520.1
+     - +1,563.7, +1,903.3
+     - +13.4, +15.9
+     - 0
+     - 0
+     - 14 min
    * - ``out_value_queue``
      - 21,633
      - 3,275.0

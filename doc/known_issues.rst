@@ -14,9 +14,9 @@ Features not in this build
      - Reason
    * - ``make pnr``, ``make gate``
      - Not complete. The layout plan in doc/flow.rst holds 72 runs within the limit at
-       ``IrzLayoutCfg``. Nine have been laid out and meet every check: the write port (at its third
+       ``IrzLayoutCfg``. Ten have been laid out and meet every check: the write port (at its third
        attempt), a command queue, the SpMV index buffer, the command check (at its second), the INT8
-       lanes of the block unit and of the vector unit, the value queue of the output assembler, the top's glue alone, and irz_spmm_src whole, routed up to M7, so that
+       lanes of the block unit and of the vector unit, an operand delay step of the block unit, the value queue of the output assembler, the top's glue alone, and irz_spmm_src whole, routed up to M7, so that
        it must run again up to M6 to serve as a block of the top. No parent has been laid out to the
        end. The write engine around its two ports failed twice. The first attempt stopped in global
        routing with congestion, under the earlier flow for parents. The second routed globally with

@@ -136,7 +136,7 @@ Each figure names the make target that measured it. Targets are those of the req
 | formal, write engine: AW form, W count and order, kill and idle | bounded, 14 cycles, 13 s; AW queue full (6), burst slots, 4-beat staging buffer and W queue full (8), AW and W queues wrapped (9), B tag queue full (10), W beat read past the staging wrap (13) | | `make formal` (proofs `wr_engine`, `wr_engine_reach`) |
 | formal, write engine: every strobed byte inside its region | bounded, 10 cycles, 16 s; reaches every state above up to cycle 9, not the full B tag queue or the read past the staging wrap | | `make formal` (proof `wr_engine_region`) |
 | `.ci/run` (lint, elab, test, coverage, mutants, formal) in a fresh clone with an empty HOME, `taskset -c 0,1` and `TEST_JOBS=2` | 55 minutes (lint 2, test 40, coverage 0, mutants 11, formal 2, elab beside them), 777 checks passed and 0 failed; a synthesis and other tests ran on the other six cores; measured one commit before the flushable skid stage became a common cell, whose affected tests were run again | 100 minutes on two cores | `.ci/run` |
-| `.ci/run` in a fresh clone with an empty HOME on eight cores (`TEST_JOBS` = 6) | 23 minutes (lint 1, test 15, coverage 0, mutants 6, formal 2, elab beside them), 782 checks passed and 0 failed, while a layout ran on three of the cores and other jobs on the rest | aim of 30 minutes on eight cores | `.ci/run` |
+| `.ci/run` in a fresh clone with an empty HOME on eight cores (`TEST_JOBS` = 6) | 22 minutes (lint 1, test 13, coverage 0, mutants 6, formal 2, elab beside them), 782 checks passed and 0 failed, while a layout ran on three of the cores; 32 GB of disk free at its start | aim of 30 minutes on eight cores | `.ci/run` |
 | timing of the whole top at `IrzTestCfg` across its units (each synthesized part timed alone and then as an OpenSTA timing model under the gates of the top, block array as its model, slow corner, 2.78 ns, layout SDC, before placement) | worst path between units +472.4 ps, from the write engine (`beat_ready_o[0]`) to the scale stage of the SpMV path (`wr_ready_i`); worst path overall +362.8 ps, inside the read engine; worst part of the block array +407.5 ps (block unit); 14 minutes with `STA_REUSE=1 STA_JOBS=3` after 35 minutes of part synthesis, 3.2 GB in the largest OpenSTA run; the models ignore input slew, so nets with slow edges read optimistic (doc/known_issues.rst) | no negative slack | `make sta-top` |
 | read engine, beats per cycle per port at 300 + 100 cycles latency | 1.00 on each port | 1 | `make test-unit UNIT=rd_engine` (test `rd_rate_default_cfg`) |
 | write engine, beats per cycle per port, 4-beat bursts | 1.00 on each port | 1 | `make test-unit UNIT=wr_engine` (test `wr_throughput_burst4`) |
@@ -222,6 +222,7 @@ reports of each run:
 | irz_cmd_check (descriptor check, block of the command processor) | `IrzLayoutCfg` | 41,080 | 4,903.0 | +930.7 / +1,639.2 | +15.4 / +13.0 | 0 | 0 | 98 min on 3 cores, 11.0 GB | `make pnr UNIT=cmd_check` |
 | irz_mac_int8 (INT8 lane, block of the block unit) | `IrzLayoutCfg` | 1,686 | 204.7 | +1,410.1 / +1,851.1 | +25.0 / +21.0 | 0 | 0 | 5 min on 3 cores, 1.6 GB | `make pnr UNIT=mac_int8` |
 | irz_vec_int8_lane (INT8 lane, block of the vector unit) | `IrzLayoutCfg` | 3,445 | 403.0 | +1,282.8 / +1,780.0 | +71.7 / +44.5 | 0 | 0 | 5 min on 3 cores, 2.1 GB | `make pnr UNIT=vec_int8_lane` |
+| irz_block_stage_delay (operand delay step, block of the block unit) | `IrzLayoutCfg` | 10,099 | 1,520.1 | +1,563.7 / +1,903.3 | +13.4 / +15.9 | 0 | 0 | 14 min on 3 cores, 3.8 GB | `make pnr UNIT=block_stage_delay` |
 | irz_out_value_queue (value queue, block of the output assembler) | `IrzLayoutCfg` | 21,633 | 3,275.0 | +1,226.1 / +1,705.5 | +13.2 / +14.3 | 0 | 0 | 34 min on 3 cores, 7.3 GB | `make pnr UNIT=out_value_queue` |
 | irz_spgemm_top, its glue alone with the units' links as ports | `IrzLayoutCfg` | 8,868 | 704.7 | +1,194.1 / +1,525.6 | +7.5 / +10.9 | 0 | 0 | 83 min on 2 cores, 7.0 GB | `make pnr UNIT=glue` |
 
