@@ -299,5 +299,8 @@ the memory.
        full
    * - wr_stage_full_w_after_aw, wr_testcfg_stage_full
      - the full buffer with WREADY only after an AW, and at IrzTestCfg
+   * - wr_kill_stage_full, wr_testcfg_kill_stage_full
+     - a kill a few cycles after a port holds 35 beats under a WREADY hold while a client is part
+       way through a 4-beat burst to it, in every command, at both configurations
 
 Both throughput tests measured 1.000 beats per cycle on each port.

@@ -53,6 +53,9 @@ module wr_engine_env #(
   int                               expect_full;
   int                               expect_aw_full;
   int                               min_wraps;
+  int                               kill_full;
+  int                               kill_full_delay;
+  int                               min_kill_full;
   longint unsigned                  max_cycles;
 
   logic                             clk;
@@ -136,6 +139,7 @@ module wr_engine_env #(
   int                      stat_resets;
   int                      stat_kill_busy;
   int                      stat_kill_partial;
+  int                      stat_kill_full;
 
   // memory model state
   aw_entry_t               aw_q              [  NumPorts]       [$];
@@ -923,6 +927,32 @@ module wr_engine_env #(
     wait_reset_stage();
   endtask
 
+  // cycles that WREADY of a port stays in its hold window, 0 outside it
+  function automatic int w_hold_left(int p);
+    int phase;
+    if (w_hold == 0) begin
+      return 0;
+    end
+    phase = int'((cycle + hold_offset[p]) % hold_period);
+    return (phase < w_hold) ? w_hold - phase : 0;
+  endfunction
+
+  // a port that holds all the beats it has room for while a client is cut part way through an
+  // in-region burst to it, with WREADY held for a while yet, or -1
+  function automatic int port_full_mid_burst();
+    int p;
+    for (int c = 0; c < NumClients; c++) begin
+      if (client_q[c].size() == 0 || beat_idx[c] == 0 || !client_q[c][0].in_region) begin
+        continue;
+      end
+      p = port_of(client_q[c][0].addr);
+      if (held_beats[p] == PortBeatRoom && w_hold_left(p) > 16) begin
+        return p;
+      end
+    end
+    return -1;
+  endfunction
+
   task automatic drain_kill();
     int waited;
     stat_kills++;
@@ -950,6 +980,7 @@ module wr_engine_env #(
 
   task automatic run_command(int index);
     int kill_at;
+    int full_at;
     int reset_at;
     int err_at;
     int n;
@@ -964,6 +995,7 @@ module wr_engine_env #(
     kill_at = (urand(100) < kill_pct) ? 5 + urand(600) : -1;
     reset_at = (urand(100) < reset_pct) ? 5 + urand(600) : -1;
     err_at = -1;
+    full_at = -1;
     n = 0;
     forever begin
       @(posedge clk);
@@ -977,7 +1009,13 @@ module wr_engine_env #(
       if (errors_seen != seen_before && err_at < 0) begin
         err_at = n + urand(16);
       end
-      if (n == kill_at || n == err_at) begin
+      if (kill_full != 0 && full_at < 0 && port_full_mid_burst() >= 0) begin
+        full_at = n + urand(kill_full_delay + 1);
+      end
+      if (n == full_at && port_full_mid_burst() >= 0) begin
+        stat_kill_full++;
+      end
+      if (n == kill_at || n == err_at || n == full_at) begin
         drain_kill();
         break;
       end
@@ -1110,6 +1148,9 @@ module wr_engine_env #(
       expect_full = 0;
       expect_aw_full = 0;
       min_wraps = 0;
+      kill_full = 0;
+      kill_full_delay = 0;
+      min_kill_full = 0;
       max_cycles = 3000000;
       void'($value$plusargs("seed=%d", seed));
       void'($value$plusargs("cmds=%d", num_cmds));
@@ -1137,6 +1178,9 @@ module wr_engine_env #(
       void'($value$plusargs("expect_full=%d", expect_full));
       void'($value$plusargs("expect_aw_full=%d", expect_aw_full));
       void'($value$plusargs("min_wraps=%d", min_wraps));
+      void'($value$plusargs("kill_full=%d", kill_full));
+      void'($value$plusargs("kill_full_delay=%d", kill_full_delay));
+      void'($value$plusargs("min_kill_full=%d", min_kill_full));
       void'($value$plusargs("max_cycles=%d", max_cycles));
       void'($urandom(seed));
       for (int p = 0; p < NumPorts; p++) begin
@@ -1162,13 +1206,17 @@ module wr_engine_env #(
       compare_memory();
       check_rate();
       check_occupancy();
+      if (stat_kill_full < min_kill_full) begin
+        $fatal(1, "tb: %0d kills with a full port and a burst cut, fewer than %0d", stat_kill_full,
+               min_kill_full);
+      end
       if (oob_pct > 0 && kill_pct == 0 && reset_pct == 0 && stat_bounds == 0) begin
         $fatal(1, "tb: out-of-bounds bursts were sent but no bounds error was reported");
       end
       $display("tb: %0d bursts, %0d bounds errors, %0d write errors, %0d records (%0d with errors)",
                stat_bursts, stat_bounds, stat_werr, stat_records, stat_rec_err);
-      $display("tb: %0d kills (%0d with writes open, %0d bursts cut), %0d resets, %0d cycles",
-               stat_kills, stat_kill_busy, stat_kill_partial, stat_resets, cycle);
+      $display("tb: %0d kills (%0d with writes open, %0d bursts cut, %0d with a port full), %0d resets, %0d cycles",
+               stat_kills, stat_kill_busy, stat_kill_partial, stat_kill_full, stat_resets, cycle);
       $display("PASS");
       $finish;
     end
