@@ -68,7 +68,9 @@ Write memory
 Each write port accepts AW bursts and matches W beats to them in AW order. WREADY is only raised
 while an accepted AW still waits for beats, which AXI4 allows. A burst is answered on B after the
 write latency plus a random jitter, and due responses of different IDs are returned in random order.
-AWREADY, WREADY and BVALID are dropped at random with the stall probability. A burst that touches a
+AWREADY, WREADY and BVALID are dropped at random with the stall probability. A hold set by
+``wr_hold`` keeps AWREADY and WREADY of one port low for a given number of cycles from the port's
+next data AW handshake, while B responses go on. A burst that touches a
 beat listed by ``wr_err`` receives SLVERR. Its data is still written, so a record that received an
 error can be read back by the host.
 
@@ -133,6 +135,8 @@ The host never clears IRQ_STATUS by itself.
      - the next n reads of the beat (all when n is absent) return SLVERR or DECERR
    * - ``wr_err addr [n]``
      - the next n write bursts touching the beat receive SLVERR
+   * - ``wr_hold port n``
+     - holds AWREADY and WREADY of the write port low for n cycles after its next data AW handshake
    * - ``stall rd wr``
      - sets the stall percentages of the read and write memories (``+rd_stall``, ``+wr_stall``)
        from this line on
@@ -155,9 +159,10 @@ The host never clears IRQ_STATUS by itself.
        target is given, fails below it
    * - ``irq_expect v``
      - checks ``irq_o``
-   * - ``arm name rd addr``, ``arm name wr addr``, ``arm name rec q``, ``arm name rderr``
+   * - ``arm name rd addr``, ``arm name wr addr``, ``arm name rec q``, ``arm name rderr``,
+       ``arm name aw port``
      - starts watching for the next R handshake of a beat, W handshake of a data beat, record AW
-       of queue q, or R beat with an error response
+       of queue q, R beat with an error response, or data AW handshake of a write port
    * - ``wait_event name n [limit]``
      - waits until the armed event has occurred and then until n cycles after it. An event that
        has not come within limit cycles (200,000 unless given) is reported and the script goes on.
@@ -1090,6 +1095,11 @@ Every other byte, the cleared queue registers and the commands that follow are c
    * - ``abort_sweep_spmv``, ``abort_sweep_spgemm``, ``abort_sweep_convert``, ``abort_sweep_dot``
      - abort 0 to 40 cycles after the doorbell and 0 to 8 cycles after the enable, in every type
        (CONVERT alternates its direction)
+   * - ``abort_write_hold_axpy_fp64``
+     - AXPY FP64 of 2,048 elements with reads after 12 cycles and B after 10. AWREADY and WREADY of
+       write port 0 are held low for 1,600 cycles from its first data AW, and the abort is written
+       300 cycles into the hold, when the port's staging buffer is full and a burst is cut part
+       way. The command completes as ABORTED, then an AXPY of 300 elements completes as OK.
    * - ``reset_release_ports``
      - resets of 1 to 10 cycles after register and window writes, with the next access starting 0
        to 6 cycles after ``rst_ni`` rises, a read that starts in the reset window, a write and a

@@ -31,7 +31,8 @@ ID_VALUE = 0x495A0100
 SWEEP_OFFSETS = range(41)
 PENDING_OFFSETS = range(9)
 
-PLUSARGS = {}
+WRITE_HOLD_CASE = "abort_write_hold_axpy_fp64"
+PLUSARGS = {WRITE_HOLD_CASE: "+rd_latency=12 +rd_jitter=0 +wr_latency=10 +wr_jitter=0"}
 
 
 def boundary_case(name, seed):
@@ -293,6 +294,36 @@ def case_abort_sweep(kind, seed):
     return case
 
 
+def case_abort_write_hold():
+    # both ready signals of write port 0 are held from its first data AW, so its staging buffer
+    # fills with a burst cut part way when the abort lands; the committed bursts leave after the hold
+    case = boundary_case(WRITE_HOLD_CASE, 9021)
+    q = 0
+    length = 2048
+    case.cpl(q, 16)
+    case.enable(q)
+    d = vector_desc(case, AXPY, FP64, random_values(case.rng, FP64, length),
+                    old_y(case, FP64, length), alpha=encode_scalar(FP64, 1.5))
+    d.tag = 0x3901
+    case.line("wr_hold 0 1600")
+    case.line("arm held aw 0")
+    case.post(q, d)
+    case.line("wait_event held 300")
+    case.abort(q, running=True)
+    case.wait_records(q)
+    case.line("delay 50")
+    case.apb_read(queue_reg(q, Q_STATUS), 0x1, 0x001F0103)
+    case.comment("the port writes normally after the hold")
+    follow = small_vector(case, AXPY, FP64, 0x3902, 300)
+    case.post(q, follow)
+    case.settle()
+    case.wait_records(q)
+    case.wait_idle()
+    case.total(q)
+    assert statuses(case, q) == [ABORTED, OK], statuses(case, q)
+    return case
+
+
 # reset
 
 def reset_model(case, cycles):
@@ -481,6 +512,7 @@ def boundary_cases():
     yield case_empty_back_to_back
     for seed, kind in enumerate(("spmv", "spgemm", "convert", "dot"), 9011):
         yield lambda kind=kind, seed=seed: case_abort_sweep(kind, seed)
+    yield case_abort_write_hold
     yield case_reset_release_ports
     for seed, kind in enumerate(RESET_PLAN, 9111):
         yield lambda kind=kind, seed=seed: case_reset_mid(kind, seed)

@@ -64,6 +64,7 @@ module irz_tb_axi_wr #(
       writes.delete();
       responses.delete();
       current = -1;
+      wr_hold_end[Port] = 0;
       b_record_q <= 1'b0;
       data_outstanding_o <= 0;
       rsp_o <= '0;
@@ -88,7 +89,14 @@ module irz_tb_axi_wr #(
         if (burst.record && record_queue(burst.addr) >= 0) begin
           record_aw_cycle[record_queue(burst.addr)] = cycle;
         end
-        if (!burst.record) wr_requests[Port]++;
+        if (!burst.record) begin
+          wr_requests[Port]++;
+          if (wr_aw_watch[Port] == 0) wr_aw_watch[Port] = cycle;
+          if (wr_hold_armed[Port] != 0) begin
+            wr_hold_end[Port] = cycle + longint'(wr_hold_armed[Port]);
+            wr_hold_armed[Port] = 0;
+          end
+        end
         writes.push_back(burst);
       end
 
@@ -146,8 +154,9 @@ module irz_tb_axi_wr #(
         end
       end
 
-      next.aw_ready = !rng.chance(wr_stall) && writes.size() + responses.size() < MaxBursts;
-      next.w_ready  = !rng.chance(wr_stall) && writes.size() != 0;
+      next.aw_ready = !rng.chance(wr_stall) && writes.size() + responses.size() < MaxBursts &&
+          cycle >= wr_hold_end[Port];
+      next.w_ready = !rng.chance(wr_stall) && writes.size() != 0 && cycle >= wr_hold_end[Port];
       rsp_o <= next;
       data_outstanding_o <= data_bursts();
     end

@@ -200,6 +200,7 @@ module irz_tb_host (
       "rd": return rd_watch[event_key[name]];
       "wr": return wr_watch[event_key[name]];
       "rec": return record_aw_cycle[int'(event_key[name])];
+      "aw": return wr_aw_watch[int'(event_key[name])];
       default: return rd_error_cycle;
     endcase
   endfunction
@@ -430,12 +431,15 @@ module irz_tb_host (
       "delay": repeat (dec(t[1])) @(posedge clk_i);
       "arm": begin
         if (t.size() < 3) fail("arm needs a name and an event");
-        if (!(t[2] inside {"rd", "wr", "rec", "rderr"})) fail($sformatf("unknown event %s", t[2]));
+        if (!(t[2] inside {"rd", "wr", "rec", "rderr", "aw"})) begin
+          fail($sformatf("unknown event %s", t[2]));
+        end
         event_kind[t[1]]  = t[2];
         event_key[t[1]]   = (t.size() > 3) ? addr_t'(hex(t[3])) : '0;
         event_armed[t[1]] = cycle + 1;
         if (t[2] == "rd") rd_watch[beat_of(event_key[t[1]])] = 0;
         if (t[2] == "wr") wr_watch[beat_of(event_key[t[1]])] = 0;
+        if (t[2] == "aw") wr_aw_watch[int'(event_key[t[1]])] = 0;
         if (t[2] inside {"rd", "wr"}) event_key[t[1]] = beat_of(event_key[t[1]]);
       end
       "wait_event": begin
@@ -467,6 +471,7 @@ module irz_tb_host (
           fail($sformatf("%0d data requests since no_access_begin", data_requests() - access_mark));
         end
       end
+      "wr_hold": wr_hold_armed[dec(t[1])] = dec(t[2]);
       "stall": begin
         rd_stall = dec(t[1]);
         wr_stall = dec(t[2]);

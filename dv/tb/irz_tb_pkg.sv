@@ -61,12 +61,19 @@ package irz_tb_pkg;
   longint unsigned record_b_cycle[addr_t];
 
   // events that a script can wait for: the last R or W handshake of a watched beat, the last R
-  // beat with an error response and the last record AW of each queue
+  // beat with an error response, the last record AW of each queue and the first data AW of each
+  // write port since it was armed
   longint unsigned rd_watch[addr_t];
   longint unsigned wr_watch[addr_t];
   longint unsigned rd_error_cycle;
   longint unsigned record_aw_cycle[Queues];
   longint unsigned record_w_cycle[addr_t];
+  longint unsigned wr_aw_watch[2];
+
+  // a hold of AWREADY and WREADY on a write port, armed by the script with its length and started
+  // by the port's next data AW handshake, and the cycle in which the running hold ends
+  int unsigned wr_hold_armed[2];
+  longint unsigned wr_hold_end[2];
 
   function automatic addr_t beat_of(addr_t addr);
     return addr & ~(addr_t'(BeatBytes) - addr_t'(1));
