@@ -141,6 +141,28 @@ the pipeline itself never stalls. W data leaves through a 3-entry queue (WOutDep
 8-entry queue (AwQueueDepth). These sizes and the 32-beat staging buffer (BeatBufDepth) are parameters
 of irz_wr_engine, and the values given here are their defaults. The formal harness makes them small.
 
+Merging
+-------
+
+A port merges client bursts that continue each other into one AXI burst, because most clients write
+their results one beat at a time and a port can only have Cfg.WrOutstanding bursts waiting for B. When a
+data burst is committed, it is held open instead of being queued for AW. The next burst to reach the
+check stage on the same port joins it when it is a data burst of the same region whose first beat
+address is the address that follows the open burst in the same 256-byte granule. The joined burst is
+checked and committed as before, and the open burst then covers both. The open burst is closed and its
+AW queued in the cycle in which any of these holds:
+
+- it ends at the end of its granule;
+- the first beat of a burst that does not continue it reaches the check stage, a record included;
+- MergeHold (8) cycles have passed since it was last extended without a continuing burst being committed.
+
+So an AXI burst of a port covers one or more client bursts, back to back in address order, all of one
+region and one granule, and a record is always a burst of its own. A client burst that is dropped (out
+of bounds or abandoned on kill) never joins. The open burst stays as it was and closes by the rules
+above. Its W beats are released when it closes, and WLAST is set on its final beat. An open burst counts
+as one committed data burst in ``idle_o``, in the Cfg.WrOutstanding and AwQueueDepth limits and in the
+kill rules, and a joining burst stops counting once it has joined.
+
 W beats of a committed burst can be presented before its AW is accepted, which AXI4 allows. The engine
 never waits for AWREADY before WVALID, so it works with a slave that waits for WVALID before AWREADY.
 
@@ -175,8 +197,9 @@ is accepted at once.
 
 A port admits a new burst only while fewer than Cfg.WrOutstanding bursts (data and records together)
 are between acceptance and their B response, and fewer than AwQueueDepth are between acceptance and
-their AW handshake. With the default configuration and 4-beat bursts a port sustains one beat per
-cycle against a B latency of up to about 500 cycles. Single-beat bursts reach 128 bursts per B latency.
+their AW handshake, where bursts that have joined an open burst count once. With the default
+configuration and 4-beat AXI bursts a port sustains one beat per cycle against a B latency of up to
+about 500 cycles. Single-beat bursts that cannot be merged reach 128 bursts per B latency.
 
 Records
 -------
@@ -204,7 +227,8 @@ Errors
      - AWADDR the burst would have had (first beat address)
    * - StatusWriteError
      - SLVERR or DECERR on a data burst
-     - AWADDR of the burst
+     - AWADDR of the AXI burst, which after merging can be that of an earlier client burst in the same
+       granule
 
 ``err_valid_o`` is registered and pulses for one cycle per event. When events meet in one cycle only
 one is reported, port 0 before port 1 and a bounds error before a write error on the same port. The
@@ -215,7 +239,8 @@ Kill
 
 Kill takes effect one cycle after ``kill_i`` rises, through the boundary register, and from then on
 every ``beat_ready_o`` is low until one cycle after ``kill_i`` falls. A burst whose last beat had been
-accepted before the kill took effect is finished normally. It is written when it passed the check, and its B response is
+accepted before the kill took effect is finished normally, and an open burst closes by the merging
+rules. It is written when it passed the check, and its B response is
 collected. A burst that was only partly accepted is discarded. Its staged beats are dropped and no AW
 is issued for it, and no error is reported for it. ``idle_o`` rises once every committed data burst
 has its B response. No per-command RAM state needs clearing, because the staging buffer is emptied by
@@ -241,8 +266,8 @@ including during kill.
 Each port has its own AXI write memory with random AWREADY and WREADY stalls, an option to hold WREADY
 until an AW has arrived, B latency of 300 cycles plus up to 100 cycles of jitter, SLVERR and DECERR
 injection, and windows in which AWREADY or WREADY is held low for a set number of cycles in every
-period. The memory checks every AW against the bursts the clients completed (address, length, data
-under strobe, exact strobes, WLAST) and checks that every strobed byte is inside the region. At the end
+period. The memory checks every AW against the bursts the clients completed, as one burst or several merged
+ones (address, length, data under strobe, exact strobes, WLAST) and checks that every strobed byte is inside the region. At the end
 the memory image is compared byte for byte with the image expected from the accepted bursts and
 records, so bytes around every region must be unwritten. Error events, ``rec_done_o`` order and
 ``rec_err_o``, ``idle_o`` against the bursts open in the memory and ``rec_idle_o`` are checked every

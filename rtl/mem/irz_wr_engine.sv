@@ -5,7 +5,8 @@ module irz_wr_engine #(
     parameter int unsigned NumClients = irz_pkg::NumWrClients,
     parameter int unsigned BeatBufDepth = irz_wr_engine_pkg::BeatBufDepth,
     parameter int unsigned AwQueueDepth = irz_wr_engine_pkg::AwQueueDepth,
-    parameter int unsigned WOutDepth = irz_wr_engine_pkg::WOutDepth
+    parameter int unsigned WOutDepth = irz_wr_engine_pkg::WOutDepth,
+    parameter int unsigned MergeHold = irz_wr_engine_pkg::MergeHold
 ) (
     input  logic                                   clk_i,
     input  logic                                   rst_ni,
@@ -88,7 +89,8 @@ module irz_wr_engine #(
       .NumClients  (NumClients),
       .BeatBufDepth(BeatBufDepth),
       .AwQueueDepth(AwQueueDepth),
-      .WOutDepth   (WOutDepth)
+      .WOutDepth   (WOutDepth),
+      .MergeHold   (MergeHold)
   ) u_core (
       .clk_i       (clk_i),
       .rst_ni      (rst_n),

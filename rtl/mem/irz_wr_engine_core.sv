@@ -5,7 +5,8 @@ module irz_wr_engine_core #(
     parameter int unsigned NumClients = irz_pkg::NumWrClients,
     parameter int unsigned BeatBufDepth = irz_wr_engine_pkg::BeatBufDepth,
     parameter int unsigned AwQueueDepth = irz_wr_engine_pkg::AwQueueDepth,
-    parameter int unsigned WOutDepth = irz_wr_engine_pkg::WOutDepth
+    parameter int unsigned WOutDepth = irz_wr_engine_pkg::WOutDepth,
+    parameter int unsigned MergeHold = irz_wr_engine_pkg::MergeHold
 ) (
     input  logic                                            clk_i,
     input  logic                                            rst_ni,
@@ -113,7 +114,8 @@ module irz_wr_engine_core #(
         .axi_rsp_t   (axi_rsp_t),
         .BeatBufDepth(BeatBufDepth),
         .AwQueueDepth(AwQueueDepth),
-        .WOutDepth   (WOutDepth)
+        .WOutDepth   (WOutDepth),
+        .MergeHold   (MergeHold)
     ) u_port (
         .clk_i              (clk_i),
         .rst_ni             (rst_ni),

@@ -6,6 +6,9 @@ package irz_wr_engine_pkg;
   localparam int unsigned WOutDepth = 3;
   localparam int unsigned RecOutstanding = 16;
 
+  // idle cycles a data burst is held for a following burst that continues it
+  localparam int unsigned MergeHold = 8;
+
   // aw attributes
   localparam irz_pkg::axi_id_t WrAxiId = '0;
   localparam logic [3:0] WrAxiCache = 4'b0011;

@@ -4,7 +4,8 @@ module irz_wr_engine_port #(
     parameter type axi_rsp_t = irz_pkg::axi_wr_rsp_t,
     parameter int unsigned BeatBufDepth = irz_wr_engine_pkg::BeatBufDepth,
     parameter int unsigned AwQueueDepth = irz_wr_engine_pkg::AwQueueDepth,
-    parameter int unsigned WOutDepth = irz_wr_engine_pkg::WOutDepth
+    parameter int unsigned WOutDepth = irz_wr_engine_pkg::WOutDepth,
+    parameter int unsigned MergeHold = irz_wr_engine_pkg::MergeHold
 ) (
     input  logic                                                       clk_i,
     input  logic                                                       rst_ni,
@@ -34,6 +35,7 @@ module irz_wr_engine_port #(
   localparam int unsigned WOutCntW = $clog2(WOutDepth + 1);
   localparam int unsigned TagCntW = $clog2(Cfg.WrOutstanding + 1);
   localparam int unsigned WordW = $bits(irz_pkg::axi_w_t);
+  localparam int unsigned HoldW = $clog2(MergeHold + 1);
 
   // check stage
   logic                                                  s1_valid_q;
@@ -59,19 +61,43 @@ module irz_wr_engine_port #(
   logic                                                  commit;
   logic                                                  drop;
 
+  // merge
+  logic                                                  open_q;
+  irz_pkg::axi_addr_t                                    open_addr_q;
+  logic                 [                  BeatIdxW-1:0] open_len_q;
+  irz_pkg::irz_region_e                                  open_region_q;
+  logic                 [                     HoldW-1:0] hold_q;
+  logic                                                  chain_valid;
+  logic                                                  chain_rec;
+  irz_pkg::axi_addr_t                                    chain_addr;
+  logic                 [                  BeatIdxW-1:0] chain_len;
+  irz_pkg::irz_region_e                                  chain_region;
+  logic                 [                    BeatIdxW:0] chain_end;
+  logic                                                  s1_first;
+  logic                                                  s1_continues;
+  logic                                                  hold_over;
+  logic                                                  close;
+  logic                                                  merge;
+
   // staging buffer
   logic                 [                   BufPtrW-1:0] write_ptr_q;
   logic                 [                   BufPtrW-1:0] commit_ptr_q;
+  logic                 [                   BufPtrW-1:0] release_ptr_q;
   logic                 [                   BufPtrW-1:0] read_ptr_q;
   logic                                                  read_pending_q;
+  logic                 [              BeatBufDepth-1:0] last_q;
+  logic                                                  read_last_q;
   logic                                                  ram_read;
   // only the low WordW bits of the padded word carry data
   /* verilator lint_off UNUSEDSIGNAL */
   logic                 [                StageWordW-1:0] ram_rdata;
   /* verilator lint_on UNUSEDSIGNAL */
   irz_pkg::axi_w_t                                       buf_word;
+  irz_pkg::axi_w_t                                       w_word;
   logic                 [                   BufPtrW-1:0] staged_beats;
   logic                 [                   BufPtrW+1:0] used_beats;
+  logic                                                  s1_writes;
+  logic                                                  s2_writes;
 
   // output queues
   irz_pkg::axi_ax_t                                      aw_entry;
@@ -153,12 +179,56 @@ module irz_wr_engine_port #(
   assign bounds_valid_o = drop && !s2_q.abandon;
   assign bounds_addr_o = s2_q.burst_addr;
 
+  // merge: a committed data burst stays open while the next burst on the port continues it in
+  // the same granule and region, and leaves as one axi burst with it; the chain is the open
+  // burst together with the burst committed in this cycle
+  assign chain_valid = open_q || commit;
+  assign chain_rec = !open_q && s2_q.rec;
+  assign chain_addr = open_q ? open_addr_q : s2_q.burst_addr;
+  assign chain_region = open_q ? open_region_q : s2_q.region;
+  assign chain_len = !open_q ? s2_q.len : commit ? open_len_q + s2_q.len + 1'b1 : open_len_q;
+  assign chain_end = {1'b0, chain_addr[ByteIdxW+:BeatIdxW]} + {1'b0, chain_len} + 1'b1;
+
+  assign s1_first = s1_valid_q && !s1_q.abandon && (s1_q.index == '0);
+  assign s1_continues = !s1_q.rec && (s1_q.region == chain_region) &&
+      (s1_q.burst_addr[irz_pkg::AxiAddrW-1:GranuleLog2] ==
+       chain_addr[irz_pkg::AxiAddrW-1:GranuleLog2]) &&
+      ({1'b0, s1_q.burst_addr[ByteIdxW+:BeatIdxW]} == chain_end);
+
+  assign hold_over = open_q && !commit && (hold_q == HoldW'(MergeHold - 1));
+  assign close = chain_valid &&
+      (chain_rec || chain_end[BeatIdxW] || (s1_first && !s1_continues) || hold_over);
+  assign merge = commit && open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= 1'b0;
+      hold_q <= '0;
+    end else begin
+      open_q <= chain_valid && !close;
+      hold_q <= (commit || close) ? '0 : open_q ? hold_q + 1'b1 : hold_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (commit) begin
+      open_addr_q <= chain_addr;
+      open_len_q <= chain_len;
+      open_region_q <= chain_region;
+    end
+  end
+
+  // staging pointers; beats up to the commit pointer are kept by a drop, and beats up to the
+  // release pointer belong to closed bursts and may leave
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_ptr_q <= '0;
       commit_ptr_q <= '0;
+      release_ptr_q <= '0;
       read_ptr_q <= '0;
       read_pending_q <= 1'b0;
+      read_last_q <= 1'b0;
+      last_q <= '0;
     end else begin
       if (drop) begin
         write_ptr_q <= commit_ptr_q;
@@ -168,16 +238,28 @@ module irz_wr_engine_port #(
       if (commit) begin
         commit_ptr_q <= write_ptr_q + 1'b1;
       end
+      if (close) begin
+        release_ptr_q <= commit ? write_ptr_q + 1'b1 : commit_ptr_q;
+      end
       if (ram_read) begin
-        read_ptr_q <= read_ptr_q + 1'b1;
+        read_ptr_q  <= read_ptr_q + 1'b1;
+        read_last_q <= last_q[read_ptr_q[BufAddrW-1:0]];
       end
       read_pending_q <= ram_read;
+
+      // wlast of a merged burst is known only when the chain closes
+      if (write_beat) begin
+        last_q[write_ptr_q[BufAddrW-1:0]] <= commit && close;
+      end
+      if (close && !commit) begin
+        last_q[BufAddrW'(commit_ptr_q-1'b1)] <= 1'b1;
+      end
     end
   end
 
   assign buf_word.data = s2_q.data;
   assign buf_word.strb = s2_q.strb;
-  assign buf_word.last = s2_q.last;
+  assign buf_word.last = 1'b0;
 
   irz_ram_1r1w #(
       .Width(StageWordW),
@@ -192,16 +274,23 @@ module irz_wr_engine_port #(
       .rdata_o(ram_rdata)
   );
 
-  // room is counted against the staged beats plus the two pipeline stages, so a beat taken now
-  // always finds a slot and the pipeline never stalls
+  // room is counted against the staged beats plus the beats in the two pipeline stages, so a beat
+  // taken now always finds a slot and the pipeline never stalls; an abandon marker writes nothing
   assign staged_beats = write_ptr_q - read_ptr_q;
-  assign used_beats = (BufPtrW + 2)'(staged_beats) + (BufPtrW + 2)'(s1_valid_q) +
-      (BufPtrW + 2)'(s2_valid_q);
+  assign s1_writes = s1_valid_q && !s1_q.abandon;
+  assign s2_writes = s2_valid_q && !s2_q.abandon;
+  assign used_beats = (BufPtrW + 2)'(staged_beats) + (BufPtrW + 2)'(s1_writes) +
+      (BufPtrW + 2)'(s2_writes);
   assign beat_room_o = used_beats < (BufPtrW + 2)'(BeatBufDepth);
 
   // w data
-  assign ram_read = (read_ptr_q != commit_ptr_q) &&
+  assign ram_read = (read_ptr_q != release_ptr_q) &&
       ((WOutCntW + 1)'(w_count) + (WOutCntW + 1)'(read_pending_q) < (WOutCntW + 1)'(WOutDepth));
+
+  always_comb begin
+    w_word = irz_pkg::axi_w_t'(ram_rdata[WordW-1:0]);
+    w_word.last = read_last_q;
+  end
 
   irz_fifo #(
       .T    (irz_pkg::axi_w_t),
@@ -212,7 +301,7 @@ module irz_wr_engine_port #(
       .flush_i    (1'b0),
       .in_valid_i (read_pending_q),
       .in_ready_o (w_in_ready),
-      .in_data_i  (irz_pkg::axi_w_t'(ram_rdata[WordW-1:0])),
+      .in_data_i  (w_word),
       .out_valid_o(axi_req_o.w_valid),
       .out_ready_i(axi_rsp_i.w_ready),
       .out_data_o (axi_req_o.w),
@@ -225,8 +314,8 @@ module irz_wr_engine_port #(
   always_comb begin
     aw_entry = '0;
     aw_entry.id = WrAxiId;
-    aw_entry.addr = s2_q.burst_addr;
-    aw_entry.len = 8'(s2_q.len);
+    aw_entry.addr = chain_addr;
+    aw_entry.len = 8'(chain_len);
     aw_entry.size = irz_pkg::AxiSize64B;
     aw_entry.burst = irz_pkg::AxiBurstIncr;
     aw_entry.cache = WrAxiCache;
@@ -240,7 +329,7 @@ module irz_wr_engine_port #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (commit),
+      .in_valid_i (close),
       .in_ready_o (aw_in_ready),
       .in_data_i  (aw_entry),
       .out_valid_o(axi_req_o.aw_valid),
@@ -252,9 +341,9 @@ module irz_wr_engine_port #(
   assign aw_fire = axi_req_o.aw_valid && axi_rsp_i.aw_ready;
 
   // b, in aw order because every burst of the port uses one id
-  assign tag_entry.rec = s2_q.rec;
+  assign tag_entry.rec = chain_rec;
   assign tag_entry.pad = '0;
-  assign tag_entry.line = s2_q.burst_addr[irz_pkg::AxiAddrW-1:ByteIdxW];
+  assign tag_entry.line = chain_addr[irz_pkg::AxiAddrW-1:ByteIdxW];
 
   irz_fifo_ram #(
       .T    (irz_wr_tag_t),
@@ -263,7 +352,7 @@ module irz_wr_engine_port #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (commit),
+      .in_valid_i (close),
       .in_ready_o (tag_in_ready),
       .in_data_i  (tag_entry),
       .out_valid_o(tag_valid),
@@ -293,9 +382,9 @@ module irz_wr_engine_port #(
       data_cnt_q <= '0;
       aw_cnt_q <= '0;
     end else begin
-      burst_cnt_q <= burst_cnt_q + CntW'(admit) - CntW'(drop) - CntW'(b_fire);
-      data_cnt_q <= data_cnt_q + CntW'(admit_data) - CntW'(drop) - CntW'(b_data);
-      aw_cnt_q <= aw_cnt_q + AwCntW'(admit) - AwCntW'(drop) - AwCntW'(aw_fire);
+      burst_cnt_q <= burst_cnt_q + CntW'(admit) - CntW'(drop) - CntW'(merge) - CntW'(b_fire);
+      data_cnt_q <= data_cnt_q + CntW'(admit_data) - CntW'(drop) - CntW'(merge) - CntW'(b_data);
+      aw_cnt_q <= aw_cnt_q + AwCntW'(admit) - AwCntW'(drop) - AwCntW'(merge) - AwCntW'(aw_fire);
     end
   end
 
@@ -367,8 +456,8 @@ module irz_wr_engine_port #(
       wlen_queue.delete();
       wbeat_count <= 0;
     end else begin
-      if (commit) begin
-        wlen_queue.push_back(int'(s2_q.len));
+      if (close) begin
+        wlen_queue.push_back(int'(chain_len));
       end
       if (w_fire && wlen_known) begin
         if (axi_req_o.w.last) begin
@@ -399,6 +488,32 @@ module irz_wr_engine_port #(
   endproperty
   assert property (p_commit_in_granule);
 
+  property p_chain_in_granule;
+    @(posedge clk_i) disable iff (!rst_ni)
+    chain_valid |-> ({1'b0, chain_addr[ByteIdxW+:BeatIdxW]} + {1'b0, chain_len}) <= 3'd3;
+  endproperty
+  assert property (p_chain_in_granule);
+
+  // a burst committed while a chain is open continues it, and records never join one
+  property p_merge_continues;
+    @(posedge clk_i) disable iff (!rst_ni)
+    merge |-> !s2_q.rec && (s2_q.region == open_region_q) &&
+        (s2_q.burst_addr == open_addr_q + (irz_pkg::axi_addr_t'(open_len_q) + 1'b1) * irz_pkg::axi_addr_t'(irz_pkg::BeatBytes));
+  endproperty
+  assert property (p_merge_continues);
+
+  // an open chain holds unreleased beats of a data burst and closes within MergeHold idle cycles
+  property p_open_held;
+    @(posedge clk_i) disable iff (!rst_ni)
+    open_q |-> (hold_q < HoldW'(MergeHold)) && (data_cnt_q != '0) && (release_ptr_q != commit_ptr_q);
+  endproperty
+  assert property (p_open_held);
+
+  property p_rec_alone;
+    @(posedge clk_i) disable iff (!rst_ni) commit && s2_q.rec |-> !open_q && close;
+  endproperty
+  assert property (p_rec_alone);
+
   property p_aw_stable;
     @(posedge clk_i) disable iff (!rst_ni)
     axi_req_o.aw_valid && !axi_rsp_i.aw_ready |=> axi_req_o.aw_valid && $stable(
@@ -422,7 +537,7 @@ module irz_wr_engine_port #(
   assert property (p_aw_aligned);
 
   property p_queues_have_room;
-    @(posedge clk_i) disable iff (!rst_ni) commit |-> aw_in_ready && tag_in_ready;
+    @(posedge clk_i) disable iff (!rst_ni) close |-> aw_in_ready && tag_in_ready;
   endproperty
   assert property (p_queues_have_room);
 
@@ -451,7 +566,9 @@ module irz_wr_engine_port #(
 
   property p_buffer_bound;
     @(posedge clk_i) disable iff (!rst_ni)
-    used_beats <= (BufPtrW + 2)'(BeatBufDepth) && (commit_ptr_q - read_ptr_q) <= staged_beats;
+    used_beats <= (BufPtrW + 2)'(BeatBufDepth) &&
+        (release_ptr_q - read_ptr_q) <= (commit_ptr_q - read_ptr_q) &&
+        (commit_ptr_q - read_ptr_q) <= staged_beats;
   endproperty
   assert property (p_buffer_bound);
 
