@@ -231,9 +231,10 @@ at one block per cycle. The extra cycle per block row for the row end markers co
 the density of the requirement. The index and value reads of a row cost about 3.5 beats per channel
 for 41 nonzeros, well inside one beat per cycle.
 
-Every write is a single-beat burst, and each port carries about 0.5 beats per cycle at this rate. A
-write port with 128 outstanding bursts therefore holds the rate only while write responses return
-within about 250 cycles.
+Every write is a single-beat burst, and each port carries about 0.5 beats per cycle at this rate.
+Value beats of one port follow each other in address order, so the write port merges most of them into
+bursts of up to four beats (doc/wr_engine.rst, Merging), and its 128 outstanding bursts cover the rate
+at a B latency of 300 to 400 cycles.
 
 CSR to BCSR4 verification
 -------------------------

@@ -180,7 +180,8 @@ SYMBOLIC writes P in the same way and no indices or values.
 Row pointers and indices are packed into beats by irz_out_pack, which holds one open beat per array
 and sends it out, strobed, when an entry falls into another beat or the command ends. Values leave as
 one beat per FP32, BF16 or INT8 block and two per FP64 block. Every write is a one-beat burst, so no
-burst can cross a 256-byte granule whatever the alignment of the bases. Packed row pointer and index
+burst can cross a 256-byte granule whatever the alignment of the bases, and the write port merges the
+value beats of a granule into one AXI burst where they follow each other. Packed row pointer and index
 beats go ahead of value beats on the WrOutAsm channel.
 
 .. list-table::

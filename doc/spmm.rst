@@ -888,5 +888,6 @@ from the first to the last record taken.
      - 132 records in 513 cycles (0.257), 256 write beats
 
 The testbench does not model the read engine's ID quota or the write engine. In the engine the
-one-beat write bursts are limited by the write engine's 128 outstanding bursts per port, and old C reads
-by the RdYOld quota, so the beta rate above is an upper figure for a 300-cycle memory.
+one-beat write bursts are merged by the write port where they continue each other and are limited by its
+128 outstanding bursts per port, and old C reads by the RdYOld quota, so the beta rate above is an upper
+figure for a 300-cycle memory.

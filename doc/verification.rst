@@ -324,8 +324,11 @@ are plusargs.
      - 400000, 20000000
      - watchdog limits
 
-The performance targets of the requirements are stated for a memory with latency and jitter but
-without stalls, so performance tests run with ``+rd_stall=0 +wr_stall=0``.
+The performance targets of the requirements are stated for a memory with 300 cycles of latency and up
+to 100 of jitter and without stalls. That memory answers writes as well as reads, so the performance
+cases of ``perf_tests.txt`` that measure a figure run with ``+rd_stall=0 +wr_stall=0 +wr_latency=300
++wr_jitter=100`` beside the default read timing, and R and B both come 300 to 400 cycles after their
+request.
 
 Test plan
 ---------
@@ -429,8 +432,8 @@ four per product in FP64. The last column names the rows of the design review th
 
 Every case of the table passes. The five high-index cases, whose C rows reach block column 0 and
 block columns near 2^29, run with ``+action_limit=100000`` so that a hang is cut short. The
-performance case took 27,672 cycles (PERF_CYCLES) with PERF_BUSY equal to its 82,644 block products,
-so the block units were 74.7% busy against the 70% target.
+performance case took 27,835 cycles (PERF_CYCLES) with PERF_BUSY equal to its 82,644 block products,
+so the block units were 74.2% busy against the 70% target, with R and B after 300 to 400 cycles.
 
 .. list-table:: SPGEMM and SYMBOLIC cases
    :header-rows: 1
