@@ -110,8 +110,8 @@ APB timing
 ----------
 
 An access is captured in the first cycle of its access phase, decoded in the next cycle and
-executed in the third. Register accesses complete with PREADY in the fourth cycle of the access
-phase and window writes in the fifth. Every side effect of an access, including a doorbell and the
+executed in the third. Accesses complete with PREADY in the fourth cycle of the access phase and
+accepted window writes in the fifth. Every side effect of an access, including a doorbell and the
 PSLVERR decision, happens in its execute cycle. PSLVERR cases that depend only on the address, the
 strobes and the access direction are decoded in ``irz_cmd_apb``. Cases that depend on queue state
 are decided in the queue's own ``irz_cmd_queue``.

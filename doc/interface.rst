@@ -234,9 +234,12 @@ Both performance counts are cleared when a command is dispatched (including one 
 BAD_DESCRIPTOR) and stop when its record is issued. PERF_CYCLES counts every cycle in between, the
 dispatch cycle included. A block unit is busy in a cycle in which it accepts a block or SpMV product,
 and in each of the three cycles after it accepts an FP64 block product, so PERF_BUSY / (4 PERF_CYCLES)
-is the busy fraction of the block units over the command. Aborted pending descriptors that never run
-do not touch the counts. A read of the low word does not latch the high word, so software reads the
-high word, the low word and the high word again while a command runs.
+is the busy fraction of the block units over the command. SPMV makes one SpMV product per stored A
+block, SPMM ceil(n/4) block products per stored A block, and SPGEMM and SYMBOLIC one per (A block,
+B block) pair, SYMBOLIC in one cycle whatever its type field. CONVERT, DOT and AXPY make none.
+Aborted pending descriptors that never run do not touch the counts. A read of the low word does not
+latch the high word, so software reads the high word, the low word and the high word again while a
+command runs.
 
 Queue registers
 ~~~~~~~~~~~~~~~
@@ -329,7 +332,8 @@ Offsets are relative to the queue's block.
 
 Reads of write-only registers return 0. Every other address in 0x0000 to 0xFFFF is unmapped.
 
-PREADY is held low for at most 16 cycles on any access once the block is out of reset.
+PREADY is held low for at most 16 cycles on any access once the block is out of reset. An access
+takes effect in its execute cycle, the third cycle of its access phase.
 
 PSLVERR
 ~~~~~~~
@@ -344,8 +348,10 @@ stated, in these cases:
 * a window write while the ring holds 8 pending descriptors (the write is dropped and the drop flag is set);
 * a doorbell that is refused (see `Committing a descriptor`_);
 * a write to Q_CPL_BASE_LO, Q_CPL_BASE_HI or Q_CPL_SIZE while the queue is enabled, halted or aborting,
-  or while a command or a record write of the queue is outstanding;
-* a Q_CPL_SIZE write above 65536, or a Q_CPL_READ write of a value not below Q_CPL_SIZE.
+  or while a command or a record write of the queue is outstanding (descriptors pending and not
+  dispatched do not count);
+* a Q_CPL_SIZE write above 65536, or a Q_CPL_READ write of a value not below Q_CPL_SIZE (the whole
+  32-bit value is compared).
 
 Command queues
 --------------
@@ -435,7 +441,10 @@ Every committed descriptor receives exactly one record. Records of a queue are w
 slots of its completion ring at Q_CPL_BASE + 32 slot, in completion order. A record is written only
 after every data write of its command has received its B response. Q_CPL_WRITE advances at the
 record's own B response, and the queue's IRQ_STATUS bit is set at that time if the descriptor's
-interrupt flag is set or the status is not OK.
+interrupt flag is set or the status is not OK. That time is the end of the second cycle after the
+record's B handshake, or the end of the cycle after that of the previously issued record if this is
+later, so records take effect one at a time in issue order, and a record whose B response comes
+first waits for every record issued before it.
 
 The ring has flow control so that an unread record is never overwritten. With W = Q_CPL_WRITE plus the
 records issued but not yet acknowledged, and R = Q_CPL_READ, the ring holds (W - R) mod size records and
@@ -622,9 +631,10 @@ when any of these holds:
 * a dimension the command uses is 0 or above 2^31;
 * SPMM with ldb or ldc below n;
 * A nnzb, B nnzb, the CSR source nnz or cap is above 2^32;
-* an array is misaligned. Row pointers must be 8-byte aligned, column indices 4-byte aligned, BCSR4
-  values and every dense vector or matrix (x, y, dense B, dense C) 64-byte aligned, CSR values aligned
-  to their element size and the DOT result 8-byte aligned;
+* an array is misaligned, also when the array has 0 bytes. Row pointers must be 8-byte aligned,
+  column indices 4-byte aligned, BCSR4 values and every dense vector or matrix (x, y, dense B,
+  dense C) 64-byte aligned, CSR values aligned to their element size and the DOT result 8-byte
+  aligned;
 * an operand array or an output region (both below) extends past address 2^64 - 1.
 
 Reserved words and bits are ignored.
@@ -725,7 +735,8 @@ dense B beats outside the must-read set are never read (see `SPMM`_).
    * - SYMBOLIC
      - as for SPGEMM without any value block
    * - CONVERT
-     - the source row pointers, column indices and values whole
+     - the source row pointers, column indices and values whole, except, for BCSR4 to CSR, value
+       beats that hold only rows at or beyond m, which are may-read beats
    * - DOT, AXPY
      - x and y whole
 
@@ -852,10 +863,11 @@ Errors and the error register
 
 ERR_STATUS keeps the first error since it was last cleared, with its code, queue and address. The
 errors are the statuses BAD_DESCRIPTOR, READ_ERROR, WRITE_ERROR, BOUNDS, BAD_ROWPTR and BAD_COLIDX,
-captured at the record's B response, and code 9 (RECORD_ERROR), captured when a record write receives
-SLVERR or DECERR, with the record's address. Each of these also sets IRQ_STATUS bit 16, whether or not
-ERR_STATUS already held an error. A record that received an error response still advances
-Q_CPL_WRITE, and it does not set the queue's completion bit. When a record with an error status also
+and code 9 (RECORD_ERROR) of a record write that receives SLVERR or DECERR, with the record's
+address. Each is captured at the record's B response, at the time given in `Completion ring`_, and
+also sets IRQ_STATUS bit 16 then, whether or not ERR_STATUS already held an error. A record that
+received an error response still advances Q_CPL_WRITE, and it does not set the queue's completion
+bit. When a record with an error status also
 receives an error response, ERR_STATUS keeps the command's error, not RECORD_ERROR.
 
 Memory formats
@@ -1030,6 +1042,9 @@ Ordering
      - a record is written only after every data write of its command has its B response
    * - records of consecutive commands
      - issued in completion order. The next command can start once the previous record is issued.
+       A record is issued when it enters the write engine's record register, so the next command's
+       first requests can precede its AW and records on the two write ports can reach memory out of
+       slot order, but on its own port a record goes ahead of every later data write.
    * - SPMV or SPMM with beta not zero, AXPY
      - every output element is read before it is written by the same command
    * - an input array that overlaps an output region (other than the in-place cases above), or output
@@ -1049,9 +1064,13 @@ Kill, drain and the completion bound
 ------------------------------------
 
 An error (READ_ERROR, WRITE_ERROR, BOUNDS, BAD_ROWPTR, BAD_COLIDX) or an abort of the running command
-stops the command. The engine issues no new memory request for it, finishes the W beats of write
-bursts whose address was accepted, waits for every outstanding R and B response and discards read
-data, and then writes the record. A command's record write (AWVALID of the record) is asserted at most
-4,096 cycles after the last R or B handshake of the command's data traffic, or after its dispatch when
-it made no data access. The bound excludes cycles in which a write port holds AWREADY or WREADY low
-while the record waits for it.
+kills the command. The kill takes effect no later than the third cycle after the execute cycle of
+the abort write, the sixth cycle after an R beat with SLVERR or DECERR, or the fourth cycle after
+such a B beat of a data write. No request is formed for the command from that cycle on. Requests
+formed before it still leave: at most one AR per read port behind the one presented in that cycle,
+and the bursts a write port has committed with their W beats (at most eight AWs a port). No other
+request of the command is presented in or after that cycle. The engine waits for every outstanding R
+and B response, discards read data and then writes the record. A command's record write (AWVALID of
+the record) is asserted at most 4,096 cycles after the last R or B handshake of the command's data
+traffic, or after its dispatch when it made no data access. The bound excludes cycles in which a
+write port holds AWREADY or WREADY low while the record waits for it.

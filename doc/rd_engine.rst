@@ -246,10 +246,11 @@ while the registered kill is high, no request is accepted and no AR is issued. I
 * every ID, slot and shared-pool count is cleared.
 
 A discarded ID is freed when its last beat arrives, and its data, done and error flags are not
-written, so its old slot can be reused at once. ARs already in a
-port's register slice still leave, because ARVALID cannot be withdrawn. ``idle_o`` rises 2 cycles
-after the R handshake of the last beat owed and stays low while any ID is busy. The command processor must hold ``kill_i`` until ``idle_o`` is high.
-An assumption in ``irz_rd_engine_core`` checks this on the registered kill.
+written, so its old slot can be reused at once. Both entries of a port's AR register slice still
+leave, the presented AR because ARVALID cannot be withdrawn and the one behind it because the slice
+is not flushed. ``idle_o`` rises 2 cycles after the R handshake of the last beat owed and stays low
+while any ID is busy. The command processor must hold ``kill_i`` until ``idle_o`` is high. An
+assumption in ``irz_rd_engine_core`` checks this on the registered kill.
 
 Idle
 ----
