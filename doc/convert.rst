@@ -293,13 +293,11 @@ Results
      - 334,443 cycles, 1.003 nonzeros per cycle
    * - cycles from the last read response to idle, largest over the tests without write stalls
      - 1,049 (one block per entry, INT8, four rows of about 1,500 entries)
-   * - ``make synth TOP=irz_convert``, both directions, before placement, slow corner
-     - worst setup slack +1.05 ns, 77,433 um2 including 90 register-file macros, of which CSR to
-       BCSR4 takes about 54,000 um2
 
 The figures are from the unit testbench, whose memory model returns each channel in order with
 no port contention and whose write sink accepts one beat per cycle on each port. They do not include
-the read and write engines. Placement and routing of the converter have not been run.
+the read and write engines. Placement and routing of the converter have not been run. Its synthesis
+results are given in the build and check flow document (Synthesis, Results).
 
 BCSR4 to CSR
 ------------

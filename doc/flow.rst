@@ -560,8 +560,9 @@ under ``build/arith-synth/<module>/``.
 Results
 ~~~~~~~
 
-The table gives the worst setup slack at the WC corner, the cell count and the area of each run,
-macros included.
+The full-size design is synthesized unit by unit, because as one run it would not map in reasonable
+time. The table gives the worst setup slack at the WC corner, the cell count and the area of each
+run, macros included.
 
 .. list-table::
    :header-rows: 1
@@ -578,9 +579,9 @@ macros included.
      - +1,351.9
    * - irz_rd_engine
      - ``make synth TOP=irz_rd_engine``
-     - 747,094
-     - 125,653
-     - +236.3
+     - 736,046
+     - 124,524
+     - +173.4
    * - irz_wr_engine
      - ``make synth TOP=irz_wr_engine``
      - 52,946
@@ -613,11 +614,11 @@ macros included.
      - +1,383.7
    * - irz_convert (both directions)
      - ``make synth TOP=irz_convert``
-     - 417,737
-     - 77,433
-     - +1,051.5
+     - 436,430
+     - 79,600
+     - +1,466.8
    * - irz_scale, with its 40 lanes, the SPMM output packer and the old C reader
-     - ``make synth TOP=irz_scale``
+     - ``make synth TOP=irz_scale`` (69 minutes)
      - 1,135,471
      - 141,650
      - +252.0
@@ -627,7 +628,7 @@ macros included.
      - 55,320
      - +221.5
    * - irz_spmv_gather
-     - ``make synth TOP=irz_spmv_gather``
+     - ``make synth TOP=irz_spmv_gather`` (24 minutes)
      - 724,692
      - 103,006
      - +174.6
@@ -711,7 +712,7 @@ the fill bank write enable into the read arbitration, which now takes the fill f
 valids alone.
 
 The units above, with four SpMV units, four block units and the array level, sum to about
-11,498,000 cells and 1,839,000 um2. The SpMV path is taken by its modules, and its own logic (two
+11,506,000 cells and 1,840,000 um2. The SpMV path is taken by its modules, and its own logic (two
 round-robin arbiters and the connections) has no run of its own.
 
 Timing of the whole top

@@ -145,37 +145,8 @@ Each figure names the make target that measured it. Targets are those of the req
 | accumulator Murphi model | no error, 533,115 states | | `make model` |
 | read-engine Murphi model (1 port, 2 clients, 3 IDs, 4 reorder slots apart from the IDs) | no error, 167,149 states | | `make model` |
 
-The top is synthesized unit by unit, because the whole design maps to about 11.5 million cells, more
-than one run of the flow maps here in reasonable time, and the block array is built bottom-up by its
-own script. Synthesis without placement, ASAP7 slow corner (WC), 2.78 ns, macros included in cells
-and area:
-
-| module | cells | area (um2) | worst setup slack (ps) | measured by |
-|---|---|---|---|---|
-| irz_cmd_proc | 106,055 | 18,479 | +1,351.9 | `make synth TOP=irz_cmd_proc` |
-| irz_rd_engine | 736,046 | 124,524 | +173.4 | `make synth TOP=irz_rd_engine` |
-| irz_wr_engine | 52,946 | 9,891 | +589.4 | `make synth TOP=irz_wr_engine` |
-| irz_meta_fetch | 339,872 | 73,063 | +475.9 | `make synth TOP=irz_meta_fetch` |
-| irz_bcache | 295,084 | 126,454 | +199.2 | `make synth TOP=irz_bcache` |
-| irz_gemm_feed | 109,655 | 38,091 | +1,222.2 | `make synth TOP=irz_gemm_feed` |
-| irz_accum | 183,825 | 93,431 | +1,050.5 | `make synth TOP=irz_accum` |
-| irz_out_asm | 44,419 | 6,705 | +1,383.7 | `make synth TOP=irz_out_asm` |
-| irz_convert (both directions) | 436,430 | 79,600 | +1,466.8 | `make synth TOP=irz_convert` |
-| irz_scale (scaling stage of SPMV and SPMM, 40 FMA lanes, with the SPMM output packer and old C reader) | 1,135,471 | 141,650 | +252.0 | `make synth TOP=irz_scale` (69 minutes) |
-| irz_spmv_unit (one of four SpMV units, 32 contexts) | 181,358 | 55,320 | +221.5 | `make synth TOP=irz_spmv_unit` |
-| irz_spmv_gather (x gather cache) | 724,692 | 103,006 | +174.6 | `make synth TOP=irz_spmv_gather` (24 minutes) |
-| irz_spmv_dispatch (row dispatch of the SpMV path) | 2,116 | 216 | +394.3 | `make synth TOP=irz_spmv_dispatch` |
-| irz_spmm_src | 28,535 | 5,876 | +1,369.9 | `make synth TOP=irz_spmm_src` |
-| irz_spmm_gather | 103,227 | 13,376 | +1,296.4 | `make synth TOP=irz_spmm_gather` |
-| irz_vec_unit | 617,548 | 72,683 | +1,156.2 | `make synth TOP=irz_vec_unit` |
-| irz_block_unit, lanes as timing models | about 1,351,607 with its lanes | 164,566 with its lanes | +498.8 | `make synth TOP=irz_block_array` |
-| irz_fma_fp32, irz_fma_fp64, irz_mac_int8 | 10,096, 34,889, 1,205 | 1,185, 4,224, 161 | +1,382.6, +1,230.0, +1,911.0 | `make synth TOP=irz_block_array` |
-| irz_block_array, without its four block units | 458,203 | 52,927 | +557.6 | `make synth TOP=irz_block_array` |
-
-The units above, with four SpMV units, four block units and the array level, sum to about
-11,498,000 cells and 1,839,000 um2. The SpMV path (`irz_spmv_path`) is taken by its modules: four
-SpMV units, the gather cache, the dispatch and irz_scale. Its own logic, two round-robin arbiters
-and the connections between them, has no run of its own.
+The full-size design is synthesized unit by unit (`make synth TOP=<module>`), and the cells, area
+and worst setup slack of each unit are given in doc/flow.rst (Synthesis, Results).
 
 `make pnr` lays out the units at the layout configuration `IrzLayoutCfg` (`IrzTestCfg` with 8
 outstanding write bursts, 4 staging words per SpMV context and a lookahead of 8) from syn/config.mk
