@@ -119,7 +119,9 @@ interleave. RLAST must arrive on the last beat of each burst. A read ID is issue
 the beat with RLAST of its previous burst has been accepted, never less than three cycles after that
 beat, and whether or not the data of that burst has been consumed inside the engine. The engine always accepts R and B
 responses (RREADY and BREADY can drop only while the block is in reset). A write port can have 128 bursts
-outstanding. AWID is chosen by the engine, W beats follow AW order, the W beats of a burst can be
+outstanding. It merges data writes of one output region that follow each other in address order
+inside one 256-byte granule into one burst, so a burst of up to four beats can carry writes that the
+block formed one beat at a time. A completion record is always a burst of its own. AWID is chosen by the engine, W beats follow AW order, the W beats of a burst can be
 presented before its AW, and B responses may return in any order across IDs. WSTRB marks exactly the bytes that are written. Reads are made in whole beats and can
 include bytes outside the arrays that a command names. Such bytes never affect a result.
 
