@@ -231,9 +231,10 @@ at one block per cycle. The extra cycle per block row for the row end markers co
 the density of the requirement. The index and value reads of a row cost about 3.5 beats per channel
 for 41 nonzeros, well inside one beat per cycle.
 
-Every write is a single-beat burst, and each port carries about 0.5 beats per cycle at this rate. A
-write port with 128 outstanding bursts therefore holds the rate only while write responses return
-within about 250 cycles.
+Every write is a single-beat burst, and each port carries about 0.5 beats per cycle at this rate.
+Value beats of one port follow each other in address order, so the write port merges most of them into
+bursts of up to four beats (doc/wr_engine.rst, Merging), and its 128 outstanding bursts cover the rate
+at a B latency of 300 to 400 cycles.
 
 CSR to BCSR4 verification
 -------------------------
@@ -293,13 +294,11 @@ Results
      - 334,443 cycles, 1.003 nonzeros per cycle
    * - cycles from the last read response to idle, largest over the tests without write stalls
      - 1,049 (one block per entry, INT8, four rows of about 1,500 entries)
-   * - ``make synth TOP=irz_convert``, both directions, before placement, slow corner
-     - worst setup slack +1.05 ns, 77,433 um2 including 90 register-file macros, of which CSR to
-       BCSR4 takes about 54,000 um2
 
 The figures are from the unit testbench, whose memory model returns each channel in order with
 no port contention and whose write sink accepts one beat per cycle on each port. They do not include
-the read and write engines. Placement and routing of the converter have not been run.
+the read and write engines. Placement and routing of the converter have not been run. Its synthesis
+results are given in the build and check flow document (Synthesis, Results).
 
 BCSR4 to CSR
 ------------
