@@ -266,8 +266,18 @@ including during kill.
 Each port has its own AXI write memory with random AWREADY and WREADY stalls, an option to hold WREADY
 until an AW has arrived, B latency of 300 cycles plus up to 100 cycles of jitter, SLVERR and DECERR
 injection, and windows in which AWREADY or WREADY is held low for a set number of cycles in every
-period. The memory checks every AW against the bursts the clients completed, as one burst or several merged
-ones (address, length, data under strobe, exact strobes, WLAST) and checks that every strobed byte is inside the region. At the end
+period. The memory takes the AWs of a port in the order in which the port took its bursts and records.
+A record AW must be the next record, and a data AW must start at the next data burst and cover it
+and the bursts that continue it up to the AW length. Data under strobe, exact strobes and WLAST are
+checked over the whole AXI burst, and every strobed byte must lie inside the region of its own client
+burst. Each covered burst must be a data burst of the same region that starts where the one before it
+ends, in the same granule, and its first beat must be accepted at most MergeHold + 2 cycles after the
+last beat of the one before. Only a refused burst that itself continues the open burst may lie
+between two of them, so an AXI burst never spans a record or two regions. A burst that continues the
+last one of an AW and whose beats were all accepted within MergeHold - 2 cycles of it must have joined
+it. The margins of two cycles allow for the stages between acceptance and the check, whose timing
+against the hold is not specified to the cycle. SLVERR and DECERR are drawn per AXI burst, so the
+expected error address is its AWADDR. At the end
 the memory image is compared byte for byte with the image expected from the accepted bursts and
 records, so bytes around every region must be unwritten. Error events, ``rec_done_o`` order and
 ``rec_err_o``, ``idle_o`` against the bursts open in the memory and ``rec_idle_o`` are checked every
@@ -277,7 +287,9 @@ command starts only after the reset stage has released.
 
 The testbench also counts, per port and from the handshakes, the beats accepted but not yet taken on
 W and the bursts accepted but not yet taken on AW. A record is counted when it leaves the record
-register. Out-of-bounds bursts are left out of both counts.
+register. Out-of-bounds bursts are left out of both counts. A burst that continues the burst before
+it on the port while that one waits for its AW is counted with it, because it may have joined it, so
+the burst count never exceeds the engine's own.
 The first count must never exceed BeatBufDepth plus WOutDepth (35 beats) and the second never
 AwQueueDepth (8). The tests that fill the buffer also require each port to reach 35 beats while a
 client waits, and 8 bursts where AWREADY is held. At the end no AW or W beat may be left unmatched in
@@ -327,5 +339,17 @@ the memory.
    * - wr_kill_stage_full, wr_testcfg_kill_stage_full
      - a kill a few cycles after a port holds 35 beats under a WREADY hold while a client is part
        way through a 4-beat burst to it, in every command, at both configurations
+   * - wr_merge_walk, wr_merge_walk_bounds
+     - one client writes 1-beat bursts through the three regions in turn, with 0 to 10 idle cycles
+       between bursts and region 1 starting where region 0 ends inside a granule, among records,
+       kills and AW and W stalls. The second adds out-of-bounds bursts and SLVERR and DECERR.
+   * - wr_testcfg_merge_walk
+     - two clients walk the regions with bursts of 1 to 4 beats at IrzTestCfg, with errors and kills
+   * - wr_throughput_merge_single_beat
+     - one client per port writes consecutive 1-beat bursts, B latency of 300 to 400 cycles, at least
+       0.95 beats per cycle per port
 
-Both throughput tests measured 1.000 beats per cycle on each port.
+The throughput tests measured 1.000 beats per cycle on each port with 4-beat bursts, 0.995 to 1.000
+with 1-beat bursts and a 20-cycle B latency, and 0.999 to 1.000 with 1-beat bursts that merge against a
+B latency of 300 to 400 cycles. In wr_merge_walk a 1-beat burst joined when its beat was accepted up to
+8 cycles after the one before, and never at 9 or more.

@@ -23,6 +23,7 @@ module wr_engine_env #(
   localparam int unsigned PortBeatRoom = irz_wr_engine_pkg::BeatBufDepth +
       irz_wr_engine_pkg::WOutDepth;
   localparam int unsigned PortBurstRoom = irz_wr_engine_pkg::AwQueueDepth;
+  localparam int unsigned MergeHold = irz_wr_engine_pkg::MergeHold;
 
   // settings
   string                            cfg_name;
@@ -54,6 +55,10 @@ module wr_engine_env #(
   int                               expect_aw_full;
   int                               min_wraps;
   int                               kill_full;
+  int                               walk;
+  int                               active_clients;
+  int                               gap_max;
+  int                               touch;
   int                               kill_full_delay;
   int                               min_kill_full;
   longint unsigned                  max_cycles;
@@ -140,6 +145,13 @@ module wr_engine_env #(
   int                      stat_kill_busy;
   int                      stat_kill_partial;
   int                      stat_kill_full;
+  int                      stat_data_aws;
+  int                      stat_merged_aws;
+  int                      stat_joined;
+  int                      stat_region_meets;
+  int                      join_gap_max;
+  int                      split_gap_min;
+  int                      gap_left          [NumClients];
 
   // memory model state
   aw_entry_t               aw_q              [  NumPorts]       [$];
@@ -151,6 +163,11 @@ module wr_engine_env #(
   longint unsigned         w_first           [  NumPorts];
   longint unsigned         w_last            [  NumPorts];
   int                      hold_offset       [  NumPorts];
+
+  // bursts and records in the order in which each port took them, until their AW, and the client
+  // bursts that each accepted AW covers, in AW order
+  wr_burst                 port_q            [  NumPorts]       [$];
+  wr_burst                 member_q          [  NumPorts]       [$];
 
   // occupancy of each port, counted from the handshakes
   int                      held_beats        [  NumPorts];
@@ -222,6 +239,166 @@ module wr_engine_env #(
     end
   endfunction
 
+  function automatic bit is_dropped(wr_burst b);
+    return !b.record && !b.in_region;
+  endfunction
+
+  // a burst continues another when it could join it on the port: both data bursts of one region,
+  // the second starting where the first ends, inside one granule
+  function automatic bit continues(wr_burst first, wr_burst next);
+    longint unsigned follow;
+    follow = first.addr + 64'(64 * (first.len + 1));
+    return !first.record && !next.record && next.region == first.region && next.addr == follow &&
+        (next.addr >> 8) == (first.addr >> 8);
+  endfunction
+
+  // bursts a port holds before their AW, each run of bursts that could have joined counted once,
+  // which never exceeds the port's own count
+  function automatic int port_groups(int p);
+    wr_burst open;
+    wr_burst entry;
+    int count;
+    count = 0;
+    open  = null;
+    for (int i = 0; i < port_q[p].size(); i++) begin
+      entry = port_q[p][i];
+      if (is_dropped(entry)) begin
+        if (open != null && !continues(open, entry)) begin
+          open = null;
+        end
+        continue;
+      end
+      if (open == null || !continues(open, entry)) begin
+        count++;
+      end
+      open = entry.record ? null : entry;
+    end
+    return count;
+  endfunction
+
+  // a burst that would continue the burst before it on the port, but in another region
+  function automatic void count_region_meet(int p, wr_burst b);
+    wr_burst prior;
+    for (int i = port_q[p].size() - 1; i >= 0; i--) begin
+      prior = port_q[p][i];
+      if (is_dropped(prior)) begin
+        continue;
+      end
+      if (b.in_region && !prior.record && b.region != prior.region &&
+          b.addr == prior.addr + 64'(64 * (prior.len + 1)) && (b.addr >> 8) == (prior.addr >> 8))
+      begin
+        stat_region_meets++;
+      end
+      return;
+    end
+  endfunction
+
+  // a burst cut by a kill leaves the port's order
+  function automatic void drop_entry(int p, wr_burst b);
+    for (int i = port_q[p].size() - 1; i >= 0; i--) begin
+      if (port_q[p][i] == b) begin
+        port_q[p].delete(i);
+        return;
+      end
+    end
+  endfunction
+
+  // The client bursts that a data AW covers: the next burst the port took at the AW address, then
+  // bursts that continue it, until the AW length is reached. A dropped burst between two of them
+  // must continue the first, because any other burst closes an open burst. Returns their number.
+  function automatic int take_members(int p, longint unsigned addr, int len);
+    wr_burst last;
+    wr_burst entry;
+    int beats;
+    int parts;
+    int taken;
+    int gap;
+    while (port_q[p].size() != 0 && is_dropped(port_q[p][0])) begin
+      void'(port_q[p].pop_front());
+    end
+    if (port_q[p].size() == 0) begin
+      $fatal(1, "tb: aw at %h on port %0d with no burst waiting", addr, p);
+    end
+    last = port_q[p][0];
+    if (last.record || last.addr != addr || last.last_cycle == 0) begin
+      $fatal(1, "tb: aw at %h on port %0d, next burst %s at %h%s", addr, p,
+             last.record ? "a record" : "data", last.addr, (last.last_cycle == 0) ?
+             " not yet complete" : "");
+    end
+    member_q[p].push_back(last);
+    beats = last.len + 1;
+    parts = 1;
+    taken = 1;
+    while (beats < len + 1) begin
+      if (taken >= port_q[p].size()) begin
+        $fatal(1, "tb: aw at %h len %0d on port %0d covers beats not yet accepted", addr, len, p);
+      end
+      entry = port_q[p][taken];
+      taken++;
+      if (entry.record) begin
+        $fatal(1, "tb: record at %h inside the data aw at %h len %0d", entry.addr, addr, len);
+      end
+      if (is_dropped(entry)) begin
+        if (!continues(last, entry)) begin
+          $fatal(1, "tb: aw at %h len %0d spans the refused burst at %h", addr, len, entry.addr);
+        end
+        continue;
+      end
+      if (entry.region != last.region) begin
+        $fatal(1, "tb: aw at %h len %0d spans regions %0d and %0d", addr, len, last.region,
+               entry.region);
+      end
+      if (!continues(last, entry) || entry.last_cycle == 0) begin
+        $fatal(1, "tb: aw at %h len %0d covers %h, which does not continue %h", addr, len,
+               entry.addr, last.addr);
+      end
+      gap = int'(entry.first_cycle - last.last_cycle);
+      if (gap > MergeHold + 2) begin
+        $fatal(1, "tb: burst at %h joined the aw at %h %0d cycles after %h", entry.addr, addr, gap,
+               last.addr);
+      end
+      if (gap > join_gap_max) begin
+        join_gap_max = gap;
+      end
+      member_q[p].push_back(entry);
+      beats += entry.len + 1;
+      parts++;
+      last = entry;
+    end
+    if (beats != len + 1) begin
+      $fatal(1, "tb: aw at %h len %0d ends inside the burst at %h len %0d", addr, len, last.addr,
+             last.len);
+    end
+    for (int i = 0; i < taken; i++) begin
+      void'(port_q[p].pop_front());
+    end
+
+    // a burst that continues the last one closely enough must have joined it
+    for (int i = 0; i < port_q[p].size(); i++) begin
+      entry = port_q[p][i];
+      if (is_dropped(entry) && continues(last, entry)) begin
+        continue;
+      end
+      if (continues(last, entry) && entry.last_cycle != 0) begin
+        gap = int'(entry.first_cycle - last.last_cycle);
+        if (split_gap_min < 0 || gap < split_gap_min) begin
+          split_gap_min = gap;
+        end
+        if (entry.last_cycle - last.last_cycle <= longint'(MergeHold - 2)) begin
+          $fatal(1, "tb: burst at %h continues the aw at %h %0d cycles after it and was not merged",
+                 entry.addr, addr, gap);
+        end
+      end
+      break;
+    end
+    stat_data_aws++;
+    if (parts > 1) begin
+      stat_merged_aws++;
+      stat_joined += parts - 1;
+    end
+    return parts;
+  endfunction
+
   // clock and watchdog
   initial begin
     clk = 1'b0;
@@ -258,6 +435,7 @@ module wr_engine_env #(
       if (!rst_n) begin
         beat_valid[c] <= 1'b0;
         beat_idx[c] = 0;
+        gap_left[c] = 0;
       end else begin
         if (beat_valid[c] && beat_ready[c]) begin
           b = client_q[c][0];
@@ -265,6 +443,9 @@ module wr_engine_env #(
             on_burst_accepted(b);
             void'(client_q[c].pop_front());
             beat_idx[c] = 0;
+            if (gap_max > 0) begin
+              gap_left[c] = urand(gap_max + 1);
+            end
           end else begin
             beat_idx[c]++;
           end
@@ -273,9 +454,12 @@ module wr_engine_env #(
         if (kill) begin
           client_q[c].delete();
           beat_idx[c] = 0;
+          gap_left[c] = 0;
           beat_valid[c] <= 1'b0;
         end else if (beat_valid[c] && !beat_ready[c]) begin
           beat_valid[c] <= 1'b1;
+        end else if (gap_left[c] != 0) begin
+          gap_left[c]--;
         end else if (client_q[c].size() != 0 && urand(100) < valid_pct) begin
           b = client_q[c][0];
           beat_valid[c] <= 1'b1;
@@ -388,7 +572,10 @@ module wr_engine_env #(
   // port occupancy
   // The handshakes are sampled on the falling edge, where the queues of the clients and the
   // memory model are stable. Out-of-bounds bursts are not counted, because their drop is not seen
-  // at the ports, so the counts never run ahead of the engine.
+  // at the ports, so the counts never run ahead of the engine. They stay in the port's order,
+  // where they can close an open burst. The burst count takes bursts that could have joined as
+  // one, and an AW handshake ends one run of them; the memory model removes its bursts from the
+  // order at the next rising edge.
   always @(negedge clk) begin
     wr_burst b;
     int p;
@@ -398,6 +585,7 @@ module wr_engine_env #(
       for (int i = 0; i < NumPorts; i++) begin
         held_beats[i]  = 0;
         held_bursts[i] = 0;
+        port_q[i].delete();
       end
     end else begin
       for (int c = 0; c < NumClients; c++) begin
@@ -406,14 +594,24 @@ module wr_engine_env #(
         end
         b = client_q[c][0];
         p = port_of(b.addr);
-        if (kill && beat_idx[c] != 0 && b.in_region) begin
-          held_beats[p] -= beat_idx[c];
-          held_bursts[p]--;
+        if (kill && beat_idx[c] != 0) begin
+          if (b.in_region) begin
+            held_beats[p] -= beat_idx[c];
+          end
+          drop_entry(p, b);
         end
-        if (beat_valid[c] && beat_ready[c] && b.in_region) begin
-          held_beats[p]++;
+        if (beat_valid[c] && beat_ready[c]) begin
+          if (b.in_region) begin
+            held_beats[p]++;
+          end
           if (beat_idx[c] == 0) begin
-            held_bursts[p]++;
+            b.first_cycle = cycle;
+            b.last_cycle  = 0;
+            count_region_meet(p, b);
+            port_q[p].push_back(b);
+          end
+          if (beat_idx[c] == b.len) begin
+            b.last_cycle = cycle;
           end
         end
         if (beat_valid[c] && !beat_ready[c] && !kill && held_beats[p] == PortBeatRoom) begin
@@ -424,15 +622,20 @@ module wr_engine_env #(
       if (u_dut.rec_valid && u_dut.rec_ready) begin
         p = port_of(u_dut.rec.addr);
         held_beats[p]++;
-        held_bursts[p]++;
+        b = new;
+        b.record = 1'b1;
+        b.in_region = 1'b1;
+        b.addr = u_dut.rec.addr;
+        b.region = -1;
+        b.first_cycle = cycle;
+        b.last_cycle = cycle;
+        port_q[p].push_back(b);
       end
       for (int i = 0; i < NumPorts; i++) begin
         if (axi_req[i].w_valid && axi_rsp[i].w_ready) begin
           held_beats[i]--;
         end
-        if (axi_req[i].aw_valid && axi_rsp[i].aw_ready) begin
-          held_bursts[i]--;
-        end
+        held_bursts[i] = port_groups(i) - ((axi_req[i].aw_valid && axi_rsp[i].aw_ready) ? 1 : 0);
         if (held_beats[i] < 0 || held_bursts[i] < 0) begin
           $fatal(1, "tb: port %0d sent more W beats or AWs than were accepted", i);
         end
@@ -463,10 +666,12 @@ module wr_engine_env #(
       wr_burst b;
       longint unsigned addr;
       longint unsigned due;
+      int aw_beat;
       bit aw_open;
       bit w_open;
       if (!rst_n) begin
         aw_q[p].delete();
+        member_q[p].delete();
         w_q[p].delete();
         b_q[p].delete();
         b_addr_q[p].delete();
@@ -476,9 +681,10 @@ module wr_engine_env #(
       end else begin
         // aw
         if (axi_req[p].aw_valid && axi_rsp[p].aw_ready) begin
-          aw.addr = axi_req[p].aw.addr;
-          aw.len  = int'(axi_req[p].aw.len);
-          aw.resp = AxiRespOkay;
+          aw.addr  = axi_req[p].aw.addr;
+          aw.len   = int'(axi_req[p].aw.len);
+          aw.parts = 0;
+          aw.resp  = AxiRespOkay;
           if (axi_req[p].aw.size != AxiSize64B || axi_req[p].aw.burst != AxiBurstIncr ||
               axi_req[p].aw.cache != 4'b0011 || axi_req[p].aw.prot != '0 ||
               axi_req[p].aw.lock || axi_req[p].aw.qos != '0 || axi_req[p].aw.region != '0 ||
@@ -499,19 +705,30 @@ module wr_engine_env #(
                 )) begin
               $fatal(1, "tb: unknown record write at %h", aw.addr);
             end
+            while (port_q[p].size() != 0 && is_dropped(port_q[p][0])) begin
+              void'(port_q[p].pop_front());
+            end
+            if (port_q[p].size() == 0 || !port_q[p][0].record ||
+                (port_q[p][0].addr & ~64'd63) != aw.addr) begin
+              $fatal(1, "tb: record aw at %h on port %0d out of order", aw.addr, p);
+            end
+            void'(port_q[p].pop_front());
           end else begin
             if (idle) begin
               $fatal(1, "tb: data aw at %h while idle", aw.addr);
             end
-            if (!pend.exists(aw.addr)) begin
-              $fatal(1, "tb: aw at %h matches no accepted in-region burst", aw.addr);
-            end
-            b = pend[aw.addr];
-            if (b.len != aw.len) begin
-              $fatal(1, "tb: aw len %0d, burst len %0d at %h", aw.len, b.len, aw.addr);
+            aw.parts = take_members(p, aw.addr, aw.len);
+            for (int i = member_q[p].size() - aw.parts; i < member_q[p].size(); i++) begin
+              if (!pend.exists(member_q[p][i].addr) || pend[member_q[p][i].addr] != member_q[p][i])
+              begin
+                $fatal(1, "tb: aw at %h covers %h, which is not an accepted in-region burst",
+                       aw.addr, member_q[p][i].addr);
+              end
+              if (aw.resp != AxiRespOkay) begin
+                unexpect_burst(member_q[p][i]);
+              end
             end
             if (aw.resp != AxiRespOkay) begin
-              unexpect_burst(b);
               exp_err[aw.addr] = exp_err.exists(aw.addr) ? exp_err[aw.addr] + 1 : 1;
               errors_expected++;
             end
@@ -570,33 +787,39 @@ module wr_engine_env #(
             end
             rec_pend.delete(addr);
           end else begin
+            // the beats of each client burst of the aw in turn, WLAST on the last of all
             addr = aw.addr;
-            b = pend[addr];
-            for (int i = 0; i <= aw.len; i++) begin
-              w = w_q[p].pop_front();
-              if (w.last != (i == aw.len)) begin
-                $fatal(1, "tb: wlast %0b on beat %0d of %h", w.last, i, addr);
-              end
-              if (w.strb != b.strb[i]) begin
-                $fatal(1, "tb: strobes %h, expected %h, beat %0d of %h", w.strb, b.strb[i], i,
-                       addr);
-              end
-              for (int j = 0; j < BeatBytes; j++) begin
-                if (w.strb[j]) begin
-                  if (w.data[8*j+:8] != b.data[i][8*j+:8]) begin
-                    $fatal(1, "tb: data byte %0d of beat %0d of %h", j, i, addr);
-                  end
-                  if (!byte_inside(addr + 64 * i + j, b.region)) begin
-                    $fatal(1, "tb: byte %h written outside region %0d", addr + 64 * i + j,
-                           b.region);
-                  end
-                  if (aw.resp == AxiRespOkay) begin
-                    mem[addr+64*i+j] = w.data[8*j+:8];
+            aw_beat = 0;
+            for (int part = 0; part < aw.parts; part++) begin
+              b = member_q[p].pop_front();
+              for (int i = 0; i <= b.len; i++) begin
+                w = w_q[p].pop_front();
+                if (w.last != (aw_beat == aw.len)) begin
+                  $fatal(1, "tb: wlast %0b on beat %0d of the aw at %h", w.last, aw_beat, addr);
+                end
+                if (w.strb != b.strb[i]) begin
+                  $fatal(1, "tb: strobes %h, expected %h, beat %0d of %h in the aw at %h", w.strb,
+                         b.strb[i], i, b.addr, addr);
+                end
+                for (int j = 0; j < BeatBytes; j++) begin
+                  if (w.strb[j]) begin
+                    if (w.data[8*j+:8] != b.data[i][8*j+:8]) begin
+                      $fatal(1, "tb: data byte %0d of beat %0d of %h in the aw at %h", j, i,
+                             b.addr, addr);
+                    end
+                    if (!byte_inside(b.addr + 64 * i + j, b.region)) begin
+                      $fatal(1, "tb: byte %h written outside region %0d", b.addr + 64 * i + j,
+                             b.region);
+                    end
+                    if (aw.resp == AxiRespOkay) begin
+                      mem[b.addr+64*i+j] = w.data[8*j+:8];
+                    end
                   end
                 end
+                aw_beat++;
               end
+              pend.delete(b.addr);
             end
-            pend.delete(addr);
           end
           due = cycle + longint'(latency) + longint'(urand(jitter + 1));
           if (due <= last_due[p]) begin
@@ -632,17 +855,25 @@ module wr_engine_env #(
   // stimulus
   longint unsigned area_next;
   longint unsigned cursor[NumClients][NumRegions];
+  longint unsigned stripe_lo[NumClients][NumRegions];
   longint unsigned stripe_end[NumClients][NumRegions];
 
   task automatic setup_command();
     longint unsigned span;
     longint unsigned size;
-    span = 64'(stripe) * NumClients;
+    span = 64'(stripe) * active_clients;
     for (int r = 0; r < NumRegions; r++) begin
       cmd.region[r].valid = 1'b1;
       cmd.region[r].base = area_next + 64'(urand(3) == 0 ? 0 : urand(256));
       size = (urand(4) == 0) ? 64'(stripe + urand(int'(span) - stripe)) : span;
       size = size - 64'(urand(256));
+      if (touch != 0 && r == 0) begin
+        // region 0 ends on a beat boundary, mostly inside a granule, and region 1 starts there
+        size = size - ((cmd.region[r].base + size) & 64'd63);
+      end
+      if (touch != 0 && r == 1) begin
+        cmd.region[r].base = cmd.region[0].limit + 1;
+      end
       cmd.region[r].limit = cmd.region[r].base + size - 1;
       for (int c = 0; c < NumClients; c++) begin
         longint unsigned lo;
@@ -652,10 +883,14 @@ module wr_engine_env #(
         if (lo < cmd.region[r].base) begin
           lo = cmd.region[r].base;
         end
-        if (hi > cmd.region[r].limit + 1) begin
+        if (hi > cmd.region[r].limit + 1 || (walk != 0 && c == active_clients - 1)) begin
           hi = cmd.region[r].limit + 1;
         end
+        if (c >= active_clients) begin
+          hi = lo;
+        end
         cursor[c][r] = lo & ~64'd63;
+        stripe_lo[c][r] = lo;
         stripe_end[c][r] = (hi > lo) ? hi : lo;
         // some clients start near the end of their stripe to reach the upper edge
         if (hi > lo + 512 && urand(3) == 0) begin
@@ -675,14 +910,8 @@ module wr_engine_env #(
   function automatic void clip_strobes(wr_burst b, int c);
     longint unsigned lo;
     longint unsigned hi;
-    lo = (cmd.region[b.region].base & ~64'd255) + 64'(c) * 64'(stripe);
-    hi = lo + 64'(stripe);
-    if (lo < cmd.region[b.region].base) begin
-      lo = cmd.region[b.region].base;
-    end
-    if (hi > cmd.region[b.region].limit + 1) begin
-      hi = cmd.region[b.region].limit + 1;
-    end
+    lo = stripe_lo[c][b.region];
+    hi = stripe_end[c][b.region];
     for (int i = 0; i <= b.len; i++) begin
       for (int j = 0; j < BeatBytes; j++) begin
         if (b.addr + 64 * i + j < lo || b.addr + 64 * i + j >= hi) begin
@@ -727,7 +956,8 @@ module wr_engine_env #(
     int max_len;
     longint unsigned addr;
     for (int tries = 0; tries < 2 * NumRegions; tries++) begin
-      r = (tries < NumRegions) ? urand(NumRegions) : tries - NumRegions;
+      // a walk fills the regions one after the other
+      r = (tries < NumRegions && walk == 0) ? urand(NumRegions) : tries % NumRegions;
       if (!cmd.region[r].valid || cursor[c][r] >= stripe_end[c][r]) begin
         continue;
       end
@@ -859,7 +1089,7 @@ module wr_engine_env #(
 
   function automatic void load_clients();
     wr_burst b;
-    for (int c = 0; c < NumClients; c++) begin
+    for (int c = 0; c < active_clients; c++) begin
       for (int n = 0; n < bursts_per_client; n++) begin
         if (oob_pct > 0 && urand(100) < oob_pct) begin
           if (unstrobed_pct > 0 && urand(100) < unstrobed_pct) begin
@@ -985,6 +1215,14 @@ module wr_engine_env #(
     int err_at;
     int n;
     int seen_before;
+    // refused bursts of the last command no longer stand between bursts
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int i = port_q[p].size() - 1; i >= 0; i--) begin
+        if (is_dropped(port_q[p][i])) begin
+          port_q[p].delete(i);
+        end
+      end
+    end
     setup_command();
     cmd_start <= 1'b1;
     @(posedge clk);
@@ -1149,6 +1387,11 @@ module wr_engine_env #(
       expect_aw_full = 0;
       min_wraps = 0;
       kill_full = 0;
+      walk = 0;
+      active_clients = NumClients;
+      gap_max = 0;
+      touch = 0;
+      split_gap_min = -1;
       kill_full_delay = 0;
       min_kill_full = 0;
       max_cycles = 3000000;
@@ -1179,6 +1422,10 @@ module wr_engine_env #(
       void'($value$plusargs("expect_aw_full=%d", expect_aw_full));
       void'($value$plusargs("min_wraps=%d", min_wraps));
       void'($value$plusargs("kill_full=%d", kill_full));
+      void'($value$plusargs("walk=%d", walk));
+      void'($value$plusargs("clients=%d", active_clients));
+      void'($value$plusargs("gap_max=%d", gap_max));
+      void'($value$plusargs("touch=%d", touch));
       void'($value$plusargs("kill_full_delay=%d", kill_full_delay));
       void'($value$plusargs("min_kill_full=%d", min_kill_full));
       void'($value$plusargs("max_cycles=%d", max_cycles));
@@ -1206,6 +1453,9 @@ module wr_engine_env #(
       compare_memory();
       check_rate();
       check_occupancy();
+      if (touch != 0 && active_clients == 1 && stat_region_meets == 0) begin
+        $fatal(1, "tb: no burst of one region followed one of the other in a granule");
+      end
       if (stat_kill_full < min_kill_full) begin
         $fatal(1, "tb: %0d kills with a full port and a burst cut, fewer than %0d", stat_kill_full,
                min_kill_full);
@@ -1215,6 +1465,9 @@ module wr_engine_env #(
       end
       $display("tb: %0d bursts, %0d bounds errors, %0d write errors, %0d records (%0d with errors)",
                stat_bursts, stat_bounds, stat_werr, stat_records, stat_rec_err);
+      $display("tb: %0d data AWs, %0d of them merged from %0d client bursts, joins up to %0d cycles apart, continuing bursts left out from %0d cycles apart, %0d region meets",
+               stat_data_aws, stat_merged_aws, stat_merged_aws + stat_joined, join_gap_max,
+               split_gap_min, stat_region_meets);
       $display("tb: %0d kills (%0d with writes open, %0d bursts cut, %0d with a port full), %0d resets, %0d cycles",
                stat_kills, stat_kill_busy, stat_kill_partial, stat_kill_full, stat_resets, cycle);
       $display("PASS");

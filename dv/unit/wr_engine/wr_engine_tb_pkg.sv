@@ -11,6 +11,9 @@ package wr_engine_tb_pkg;
     int                      region;
     int                      client;
     bit                      in_region;
+    bit                      record;
+    longint unsigned         first_cycle;
+    longint unsigned         last_cycle;
     bit              [511:0] data      [MaxBeats];
     bit              [ 63:0] strb      [MaxBeats];
   endclass
@@ -19,6 +22,7 @@ package wr_engine_tb_pkg;
   typedef struct {
     longint unsigned addr;
     int              len;
+    int              parts;
     bit [1:0]        resp;
   } aw_entry_t;
 
