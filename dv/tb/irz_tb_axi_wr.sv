@@ -93,7 +93,7 @@ module irz_tb_axi_wr #(
           wr_requests[Port]++;
           if (wr_aw_watch[Port] == 0) wr_aw_watch[Port] = cycle;
           if (wr_hold_armed[Port] != 0) begin
-            wr_hold_end[Port] = cycle + longint'(wr_hold_armed[Port]);
+            wr_hold_end[Port]   = cycle + longint'(wr_hold_armed[Port]);
             wr_hold_armed[Port] = 0;
           end
         end

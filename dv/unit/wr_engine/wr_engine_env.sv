@@ -313,7 +313,9 @@ module wr_engine_env #(
     int parts;
     int taken;
     int gap;
-    while (port_q[p].size() != 0 && is_dropped(port_q[p][0])) begin
+    while (port_q[p].size() != 0 && is_dropped(
+        port_q[p][0]
+    )) begin
       void'(port_q[p].pop_front());
     end
     if (port_q[p].size() == 0) begin
@@ -322,8 +324,8 @@ module wr_engine_env #(
     last = port_q[p][0];
     if (last.record || last.addr != addr || last.last_cycle == 0) begin
       $fatal(1, "tb: aw at %h on port %0d, next burst %s at %h%s", addr, p,
-             last.record ? "a record" : "data", last.addr, (last.last_cycle == 0) ?
-             " not yet complete" : "");
+             last.record ? "a record" : "data", last.addr,
+             (last.last_cycle == 0) ? " not yet complete" : "");
     end
     member_q[p].push_back(last);
     beats = last.len + 1;
@@ -705,7 +707,9 @@ module wr_engine_env #(
                 )) begin
               $fatal(1, "tb: unknown record write at %h", aw.addr);
             end
-            while (port_q[p].size() != 0 && is_dropped(port_q[p][0])) begin
+            while (port_q[p].size() != 0 && is_dropped(
+                port_q[p][0]
+            )) begin
               void'(port_q[p].pop_front());
             end
             if (port_q[p].size() == 0 || !port_q[p][0].record ||
@@ -719,8 +723,9 @@ module wr_engine_env #(
             end
             aw.parts = take_members(p, aw.addr, aw.len);
             for (int i = member_q[p].size() - aw.parts; i < member_q[p].size(); i++) begin
-              if (!pend.exists(member_q[p][i].addr) || pend[member_q[p][i].addr] != member_q[p][i])
-              begin
+              if (!pend.exists(
+                      member_q[p][i].addr
+                  ) || pend[member_q[p][i].addr] != member_q[p][i]) begin
                 $fatal(1, "tb: aw at %h covers %h, which is not an accepted in-region burst",
                        aw.addr, member_q[p][i].addr);
               end
@@ -1465,11 +1470,13 @@ module wr_engine_env #(
       end
       $display("tb: %0d bursts, %0d bounds errors, %0d write errors, %0d records (%0d with errors)",
                stat_bursts, stat_bounds, stat_werr, stat_records, stat_rec_err);
-      $display("tb: %0d data AWs, %0d of them merged from %0d client bursts, joins up to %0d cycles apart, continuing bursts left out from %0d cycles apart, %0d region meets",
-               stat_data_aws, stat_merged_aws, stat_merged_aws + stat_joined, join_gap_max,
-               split_gap_min, stat_region_meets);
-      $display("tb: %0d kills (%0d with writes open, %0d bursts cut, %0d with a port full), %0d resets, %0d cycles",
-               stat_kills, stat_kill_busy, stat_kill_partial, stat_kill_full, stat_resets, cycle);
+      $display(
+          "tb: %0d data AWs, %0d of them merged from %0d client bursts, joins up to %0d cycles apart, continuing bursts left out from %0d cycles apart, %0d region meets",
+          stat_data_aws, stat_merged_aws, stat_merged_aws + stat_joined, join_gap_max,
+          split_gap_min, stat_region_meets);
+      $display(
+          "tb: %0d kills (%0d with writes open, %0d bursts cut, %0d with a port full), %0d resets, %0d cycles",
+          stat_kills, stat_kill_busy, stat_kill_partial, stat_kill_full, stat_resets, cycle);
       $display("PASS");
       $finish;
     end

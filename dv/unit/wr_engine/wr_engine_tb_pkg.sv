@@ -14,8 +14,8 @@ package wr_engine_tb_pkg;
     bit                      record;
     longint unsigned         first_cycle;
     longint unsigned         last_cycle;
-    bit              [511:0] data      [MaxBeats];
-    bit              [ 63:0] strb      [MaxBeats];
+    bit              [511:0] data        [MaxBeats];
+    bit              [ 63:0] strb        [MaxBeats];
   endclass
 
   // memory model entries
