@@ -584,9 +584,9 @@ run, macros included.
      - +173.4
    * - irz_wr_engine
      - ``make synth TOP=irz_wr_engine``
-     - 52,946
-     - 9,891
-     - +589.4
+     - 56,796
+     - 10,629
+     - +692.3
    * - irz_meta_fetch
      - ``make synth TOP=irz_meta_fetch``
      - 339,872
@@ -712,7 +712,7 @@ the fill bank write enable into the read arbitration, which now takes the fill f
 valids alone.
 
 The units above, with four SpMV units, four block units and the array level, sum to about
-11,506,000 cells and 1,840,000 um2. The SpMV path is taken by its modules, and its own logic (two
+11,510,000 cells and 1,841,000 um2. The SpMV path is taken by its modules, and its own logic (two
 round-robin arbiters and the connections) has no run of its own.
 
 Timing of the whole top
