@@ -1190,6 +1190,7 @@ module wr_engine_env #(
 
   task automatic drain_kill();
     int waited;
+    int quiet;
     stat_kills++;
     if (!idle) begin
       stat_kill_busy++;
@@ -1201,8 +1202,13 @@ module wr_engine_env #(
     end
     kill_cmd <= 1'b1;
     @(posedge clk);
+
+    // a beat accepted in the cycle in which kill_i rises is not yet seen in idle_o, so idle must
+    // hold for a few cycles before the kill ends
     waited = 0;
-    while (!idle) begin
+    quiet  = 0;
+    while (quiet < 3) begin
+      quiet = idle ? quiet + 1 : 0;
       @(posedge clk);
       waited++;
       if (waited > KillDrainBound) begin
