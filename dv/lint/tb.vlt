@@ -16,3 +16,6 @@ lint_off -rule PROCASSINIT -file "*dv/*"
 
 // reference arithmetic in shortreal is promoted to real by Verilator, which is exact
 lint_off -rule SHORTREAL -file "*dv/*"
+
+// testbench models and checkers sample the reset in clocked code
+lint_off -rule SYNCASYNCNET -file "*dv/*"
