@@ -249,6 +249,7 @@ PNR_BLOCKS_scale := fma_fp32 fma_fp64 scale_int8 spmm_out_pack_row spmm_out_read
                     spmv_scale spmv_ywrite
 PNR_BLOCKS_vec_unit := fma_fp32 fma_fp64 vec_dot vec_int8_lane
 PNR_BLOCKS_block_unit := fma_fp32 fma_fp64 mac_int8 block_stage_delay
+PNR_BLOCKS_block_array := block_unit block_issue block_group_slice
 PNR_BLOCKS_convert := convert_bcsr_lane convert_bcsr_rowptr convert_bcsr_merge convert_bcsr_write \
                       convert_bcsr_wport convert_csr_pack convert_csr_core meta_rowptr
 PNR_BLOCKS_rd_engine := rd_engine_port rd_engine_client

@@ -1065,11 +1065,12 @@ parent. The Makefile derives the layer from the ``PNR_BLOCKS_<name>`` lists (``p
      - M6
      - none
      - M7 and the layers above that its parent routes
-   * - a unit of the SpMV path (``spmv_unit``, ``spmv_gather``, ``scale``)
+   * - a unit of the SpMV path (``spmv_unit``, ``spmv_gather``, ``scale``), and the block unit
+       (``block_unit``) in the block array
      - M7
      - M7
      - M8
-   * - a unit of the top with blocks, and the SpMV path
+   * - a unit of the top with blocks (the block array among them), and the SpMV path
      - M8
      - M7, M8
      - M9
@@ -1168,9 +1169,9 @@ floorplan to global routing took 26 minutes on two cores. Detailed routing was n
 A run with blocks therefore needs two free layers over them, one in each direction, and the layer
 plan above gives them to every unit of the top. The SPMM source was laid out whole up to M7 before
 the levels were introduced, so it must be laid out again up to M6 before it can serve as a block.
-The units of the SpMV path keep only M7 over their blocks, because four levels (block, unit, SpMV
-path, top) need M6 to M9, and their runs are expected to need the channels to carry every horizontal
-crossing.
+The units of the SpMV path and the block unit keep only M7 over their blocks, because four levels
+(block, unit, SpMV path or block array, top) need M6 to M9, and their runs are expected to need the
+channels to carry every horizontal crossing.
 
 Plan
 ~~~~
@@ -1401,10 +1402,10 @@ a piece at 36,882 cells, it met every check in 39 minutes.
 The block array keeps the A blocks of its two group buffers in 16 column slices
 (``irz_block_group_slice``), which hold 381,936 of its 450,652 cells and are all the same module.
 With the slices, its four issue stages and its four block units as blocks, its own run holds 25,852
-cells. That run is not in ``PNR_UNITS``, because its block units place blocks of their own and a
-parent grid reaches a block only on M7. A product is read from a slice and enters its block unit in
-the cycle that the issue stage picks the slot, so that path crosses an issue stage, a slice and a
-block unit.
+cells and routes up to M8 over block units that route up to M7. That run and the runs of the issue
+stage and the slice are not in ``PNR_UNITS``, and the run waits for the block unit, which places
+blocks of its own. A product is read from a slice and enters its block unit in the cycle that the
+issue stage picks the slot, so that path crosses an issue stage, a slice and a block unit.
 
 Port delays
 ~~~~~~~~~~~

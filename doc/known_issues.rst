@@ -43,11 +43,12 @@ Features not in this build
        run lays out its glue alone, with the units' links as ports, so the links between units, the
        top's clock tree and the top's crossings of the units are not laid out (doc/flow.rst, Parent
        runs of the SpMV path and the top).
-   * - Units of the SpMV path with only M7 over their blocks
+   * - Units of the SpMV path and the block unit with only M7 over their blocks
      - The SpMV unit, the gather cache and the scaling stage route up to M7, one layer below the
-       SpMV path, so their nets cross their blocks only vertically. The write engine in that setting
-       left 31,897 global routing overflows after a plain global placement, against 4,318 with M8
-       added (doc/flow.rst, Levels of blocks). None of the three has been laid out.
+       SpMV path, and the block unit up to M7, one layer below the block array, so their nets cross
+       their blocks only vertically. The write engine in that setting left 31,897 global routing
+       overflows after a plain global placement, against 4,318 with M8 added (doc/flow.rst, Levels
+       of blocks). None of the four has been laid out.
 
 Targets
 -------
