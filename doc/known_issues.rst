@@ -60,11 +60,14 @@ Targets
      - Status
    * - SPMV FP32, 8,192 square from scipy.sparse.random at density 0.5%, at least 80% of peak read
        beats useful
-     - Met: 82.8% (103,919 cycles, ``make test``, test ``spmv_perf_fp32_8192``), bit-exact. The 85%
-       aim is missed by 2,706 cycles. The stall counts show the shared reorder slots of the A
+     - Met: 82.3% (104,493 cycles, ``make test``, test ``spmv_perf_fp32_8192``), bit-exact, with R
+       and B both 300 to 400 cycles after their request. The 85% aim is missed by 3,280 cycles. The stall counts show the shared reorder slots of the A
        channels as the next limit (doc/spmv.rst, Throughput budget).
    * - SPGEMM FP32 banded 4,096 square, block units at least 70% busy
-     - Met: 75.0% (27,536 cycles, ``make test``, test ``spgemm_perf_fp32_banded_4096``).
+     - Met: 74.2% (27,835 cycles, ``make test``, test ``spgemm_perf_fp32_banded_4096``), with R and B
+       both 300 to 400 cycles after their request. C values leave the output assembler one beat at a
+       time, and the write ports merge them into bursts of up to four beats, without which the same
+       memory gave 60.9%.
    * - SPMM FP32, 4,096 square from scipy.sparse.random at density 0.5%, ncols 128, block units at
        least 70% busy (an aim, not a requirement)
      - Missed: 23.2% (2,791,191 cycles, ``make perf``, test ``spmm_perf_fp32_4096``), or 0.93 block
@@ -131,7 +134,10 @@ Weaknesses
        test runner therefore builds the top a second time from an empty folder when the first build
        fails, which costs one more build whenever it happens.
    * - ``make sta-top``
-     - Passes, with the top timed by parts: each part alone, then the gates of the top and of the
+     - Not run since write merging was added to the write port, so its figures are of the earlier
+       write engine. The write engine alone gains 3,850 cells and keeps +692.3 ps of setup slack
+       (``make synth TOP=irz_wr_engine``), and its boundary signals are unchanged. Before that change
+       it passed, with the top timed by parts: each part alone, then the gates of the top and of the
        SpMV path with every part as its OpenSTA timing model (worst path between units +472.4 ps,
        worst path overall +362.8 ps inside the read engine, at the slow corner before placement). A
        model's setup margins ignore the slew at its inputs, so the top is optimistic where a slow
@@ -205,6 +211,16 @@ Weaknesses
    * - Write engine B reordering
      - The write engine uses one AWID per port, so B responses return in order and reordering across
        IDs is not exercised.
+   * - Write merging at the outstanding limit
+     - A client burst takes an outstanding slot when its first beat is accepted, before the port knows
+       that it will join the open burst. A port at its Cfg.WrOutstanding limit therefore holds the
+       next burst back until a B response frees a slot, and the open burst often closes by its hold
+       of MergeHold cycles first. At ``IrzTestCfg`` (16 bursts) one client's back-to-back single beats
+       reach 0.10 beats per cycle against 0.169 with 4-beat bursts, about 2.4 beats per AXI burst, in
+       a run of the write engine testbench made for this figure and not kept in its test list. The default
+       configuration reaches one beat per cycle at a B latency of 300 to 400 cycles
+       (``wr_throughput_merge_single_beat``), and would see the same effect only at much longer
+       latencies.
    * - Read engine quotas at the reduced test configuration
      - ``rd_quota`` rounds every quota up to 1, so at 16 IDs per port the quotas of one command can
        sum past the ID count. A client under its quota can then wait for a free ID. The default
