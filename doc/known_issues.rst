@@ -76,11 +76,11 @@ Targets
        ``spmm_perf_fp32_4096_n16``). PERF_BUSY equals the block products in all three and the results
        are bit-exact. SPMM throughput, under Weaknesses, gives the limits.
    * - CONVERT CSR to BCSR4, at least one nonzero per cycle
-     - Met by a small margin: 1.021 in FP32 (328,599 cycles, ``make test``, test
-       ``convert_perf_fp32_8192``), and 1.004 in FP64 (334,331 cycles, ``make perf``,
-       ``convert_perf_fp64_8192``). Every write is a single-beat burst at about 0.5 beats per cycle
-       per port, so the figure holds only while write responses return within about 250 cycles (128
-       bursts outstanding per port).
+     - Met by a small margin: 1.020 in FP32 (328,910 cycles, ``make test``, test
+       ``convert_perf_fp32_8192``), and 1.003 in FP64 (334,702 cycles, ``make perf``,
+       ``convert_perf_fp64_8192``), with R and B both 300 to 400 cycles after their request. The
+       converter writes single beats at about 0.5 beats per cycle per port, and the write ports merge
+       them into longer bursts, without which the same memory gave 0.632 in FP32.
    * - Top-level simulation speed, at least 2,000 cycles per second on ``spmv_perf_fp32_8192``
      - Not shown: about 1,770 cycles per second at a load average of 8 on the eight cores, and 1,570
        at 10 (``make perf``), while layouts ran beside it. The figure of an idle machine has not been

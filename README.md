@@ -107,17 +107,19 @@ three stated targets and fails when one is missed. The rest runs outside CI, bef
 
 ## Measured results
 
-Each figure names the make target that measured it. Targets are those of the requirements.
+Each figure names the make target that measured it. Targets are those of the requirements. The
+performance cases run against the memory model of the requirements, with R and B responses 300 to 400
+cycles after their request and no stalls.
 
 | figure | result | target | measured by |
 |---|---|---|---|
-| SPMV FP32, 8,192 square, density 0.5%, useful read beats over 4 x cycles | 82.8% (103,919 cycles) | at least 80% | `make test` (test `spmv_perf_fp32_8192`, which also prints the stall counts of each SpMV unit) |
-| SPGEMM FP32, A x A, banded 4,096 square with 32 diagonals, block units busy (PERF_BUSY / 4 PERF_CYCLES) | 75.0% (27,536 cycles) | at least 70% | `make test` (test `spgemm_perf_fp32_banded_4096`) |
-| CONVERT CSR to BCSR4, FP32, SPMV matrix (335,544 nonzeros), nonzeros per cycle | 1.021 (328,599 cycles) | at least 1 | `make test` (test `convert_perf_fp32_8192`) |
-| CONVERT CSR to BCSR4, FP64, same matrix | 1.004 (334,331 cycles) | reported beside the FP32 figure | `make perf` (test `convert_perf_fp64_8192`) |
-| AXPY FP32, 2^20 + 3 elements, elements per cycle | 15.8 (66,355 cycles) | one beat of x and y per cycle (16) | `make perf` (test `axpy_fp32_1048579`) |
-| DOT FP32, 2^20 + 3 elements, elements per cycle | 0.333 (3,146,321 cycles) | the sum path (one per 3 cycles) | `make perf` (test `dot_perf_fp32_1048579`) |
-| SPMM FP32, 4,096 square from scipy.sparse.random at density 0.5% (80,928 blocks), ncols = ldb = ldc = 128, beta 0, block units busy (PERF_BUSY / 4 PERF_CYCLES) | 23.2% (2,791,191 cycles, 0.928 block products per cycle) | aim of 70%, not a requirement | `make perf` (test `spmm_perf_fp32_4096`) |
+| SPMV FP32, 8,192 square, density 0.5%, useful read beats over 4 x cycles | 82.3% (104,493 cycles) | at least 80% | `make test` (test `spmv_perf_fp32_8192`, which also prints the stall counts of each SpMV unit) |
+| SPGEMM FP32, A x A, banded 4,096 square with 32 diagonals, block units busy (PERF_BUSY / 4 PERF_CYCLES) | 74.2% (27,835 cycles) | at least 70% | `make test` (test `spgemm_perf_fp32_banded_4096`) |
+| CONVERT CSR to BCSR4, FP32, SPMV matrix (335,544 nonzeros), nonzeros per cycle | 1.020 (328,910 cycles) | at least 1 | `make test` (test `convert_perf_fp32_8192`) |
+| CONVERT CSR to BCSR4, FP64, same matrix | 1.003 (334,702 cycles) | reported beside the FP32 figure | `make perf` (test `convert_perf_fp64_8192`) |
+| AXPY FP32, 2^20 + 3 elements, elements per cycle | 15.7 (66,674 cycles) | one beat of x and y per cycle (16) | `make perf` (test `axpy_fp32_1048579`) |
+| DOT FP32, 2^20 + 3 elements, elements per cycle | 0.333 (3,146,623 cycles) | the sum path (one per 3 cycles) | `make perf` (test `dot_perf_fp32_1048579`) |
+| SPMM FP32, 4,096 square from scipy.sparse.random at density 0.5% (80,928 blocks), ncols = ldb = ldc = 128, beta 0, block units busy (PERF_BUSY / 4 PERF_CYCLES) | 23.2% (2,791,508 cycles, 0.928 block products per cycle) | aim of 70%, not a requirement | `make perf` (test `spmm_perf_fp32_4096`) |
 | SPMM FP32, same A, ncols = ldb = ldc = 64, block units busy | 20.5% (1,582,938 cycles, 0.818 block products per cycle) | aim of 70% | `make perf` (test `spmm_perf_fp32_4096_ldb64`) |
 | SPMM FP32, same A, ncols = ldb = ldc = 16, block units busy | 6.2% (1,306,869 cycles, 0.248 block products per cycle) | aim of 70% | `make perf` (test `spmm_perf_fp32_4096_n16`) |
 | top-level simulation speed on `spmv_perf_fp32_8192` | about 1,770 cycles per second with the eight cores at a load average of 8, and 1,570 at 10, so the figure of an idle machine is not known (2,470 on an earlier design, before the gather directory kept its flops per line) | at least 2,000 | `make perf` |
@@ -140,6 +142,7 @@ Each figure names the make target that measured it. Targets are those of the req
 | timing of the whole top at `IrzTestCfg` across its units (each synthesized part timed alone and then as an OpenSTA timing model under the gates of the top, block array as its model, slow corner, 2.78 ns, layout SDC, before placement) | worst path between units +472.4 ps, from the write engine (`beat_ready_o[0]`) to the scale stage of the SpMV path (`wr_ready_i`); worst path overall +362.8 ps, inside the read engine; worst part of the block array +407.5 ps (block unit); 14 minutes with `STA_REUSE=1 STA_JOBS=3` after 35 minutes of part synthesis, 3.2 GB in the largest OpenSTA run; the models ignore input slew, so nets with slow edges read optimistic (doc/known_issues.rst) | no negative slack | `make sta-top` |
 | read engine, beats per cycle per port at 300 + 100 cycles latency | 1.00 on each port | 1 | `make test-unit UNIT=rd_engine` (test `rd_rate_default_cfg`) |
 | write engine, beats per cycle per port, 4-beat bursts | 1.00 on each port | 1 | `make test-unit UNIT=wr_engine` (test `wr_throughput_burst4`) |
+| write engine, beats per cycle per port, back-to-back single-beat bursts merged by the port, B after 300 to 400 cycles | 0.999 to 1.000 | 1 | `make test-unit UNIT=wr_engine` (test `wr_throughput_merge_single_beat`) |
 | B cache, FP32 blocks per cycle on hits | 1.000 | 1 | `make test-unit UNIT=bcache` (test `bc_rate_fp32_default_cfg`) |
 | accumulator, FP32 products per cycle per unit without hazards, drain blocks per cycle | 0.999, 1.0 | 1, 1 | `make test-unit UNIT=accum` (test `accum_rate_fp32`) |
 | accumulator Murphi model | no error, 533,115 states | | `make model` |
