@@ -167,11 +167,13 @@ described below (Queues, read engine and write engine).
 
 The harnesses shrink the engines' queues so that they fill and wrap within those depths. Each read
 client keeps a 2-beat output queue instead of 3. The write engine port stages 4 beats instead of 32
-and queues 2 AWs instead of 8 and 2 W beats instead of 3. These sizes are parameters of the engines
-(``ClientOutDepth`` of ``irz_rd_engine``, ``BeatBufDepth``, ``AwQueueDepth`` and ``WOutDepth`` of
+and queues 2 AWs instead of 8 and 2 W beats instead of 3, and it holds an open burst for 3 idle
+cycles instead of 8. These sizes are parameters of the engines (``ClientOutDepth`` of
+``irz_rd_engine``, ``BeatBufDepth``, ``AwQueueDepth``, ``WOutDepth`` and ``MergeHold`` of
 ``irz_wr_engine``), and their defaults are the sizes the product is built with. Four beats is the
 smallest staging buffer that works, because a burst is committed only after all its beats are
-staged.
+staged. With a hold of 3 cycles a burst can still be joined by single-beat bursts that follow it
+back to back, and the hold runs out well within the depth.
 
 The harnesses instantiate ``irz_rd_engine_core`` and ``irz_wr_engine_core``, the modules below each
 engine's boundary, so the reset stage would not take two cycles of each bound. The harness's reset
@@ -210,12 +212,20 @@ proof of N cycles checks cycles 0 to N - 1. Run times are processor times.
      - 11
      -
    * - ``wr_engine_reach``
-     - the AW queue full
-     - 5
+     - an AXI burst closed over two client bursts
+     - 4
      - 10 s
    * - ``wr_engine_reach``
+     - the AW queue full
+     - 5
+     -
+   * - ``wr_engine_reach``
+     - an open burst closed by the end of its hold, and a record sent on W
+     - 6
+     -
+   * - ``wr_engine_reach``
      - all 4 bursts of the port outstanding, the staging buffer full, a fifth beat written to its
-       slot 0, and the W queue full
+       slot 0, the W queue full, and an AXI burst closed over three client bursts
      - 7
      -
    * - ``wr_engine_reach``
@@ -236,11 +246,11 @@ proof of N cycles checks cycles 0 to N - 1. Run times are processor times.
 every state up to cycle 9, so it leaves out only the W beat read past the wrap of the staging buffer.
 
 ``abc pdr`` closed neither harness at the reduced sizes (the write engine then still with a 3-beat
-W queue). In 10 minutes it proved 7 of the 16 write engine properties (without the region check),
-and in 15 minutes 22 of the 47 read engine properties. k-induction with ``smtbmc yices`` at depth 14
+W queue, and before bursts were merged). In 10 minutes it proved 7 of the 16 write engine
+properties (without the region check), and in 15 minutes 22 of the 47 read engine properties. k-induction with ``smtbmc yices`` at depth 14
 did not finish the write engine's induction step in 10 minutes. Each BMC frame past the depths
-above takes two to three times as long as the one before, so the proofs stay bounded at these
-depths.
+above takes two to four times as long as the one before (in ``wr_engine`` the last frame takes
+93 of its 129 seconds), so the proofs stay bounded at these depths.
 
 At the proof's configuration (2 IDs per port, clients ``RdMetaRow`` and ``RdMetaIdx``), the quota of
 each client rounds up to 1 ID per port, so the quotas sum to the ID count and every property holds
@@ -249,9 +259,10 @@ port, so the order queue of a client (4 entries, the smallest ``irz_fifo_ram``) 
 bursts and never fills.
 
 The proofs fail within their depth on these faults. Each is a deliberate test bug, applied to a copy
-of the RTL outside the tree, and each was run at the sizes above. The failing cycles were found with
-the harnesses at the engines' top modules, where the readies rose one cycle later than at the cores,
-and were not measured again.
+of the RTL outside the tree, and each was run at the sizes above. The read engine's failing cycles
+were found with the harness at the engine's top module, where the readies rose one cycle later than
+at the core, and were not measured again. The write engine faults were run on the present harness,
+at the core.
 
 .. list-table::
    :header-rows: 1
@@ -276,35 +287,67 @@ and were not measured again.
    * - ``wr_engine``
      - ``assign commit = write_beat && s2_q.last;``
      - ``assign commit = write_beat;``
-     - while idle, no taken AW owes W beats and no B is owed (cycle 6)
+     - the AW stays inside its granule, and while idle every committed data beat is sent (cycle 5)
    * - ``wr_engine``
-     - ``assign buf_word.last = s2_q.last;``
-     - ``assign buf_word.last = 1'b1;``
-     - WLAST on beat AWLEN only (cycle 8)
+     - ``last_q[write_ptr_q[BufAddrW-1:0]] <= commit && close;`` (WLAST flag)
+     - ``last_q[write_ptr_q[BufAddrW-1:0]] <= commit;``
+     - WLAST on beat AWLEN only (cycle 7)
    * - ``wr_engine``
      - ``stage_o.abandon = abandon;`` (kill marker)
      - ``stage_o.abandon = 1'b0;``
-     - WLAST on beat AWLEN only (cycle 9)
+     - WLAST on beat AWLEN only (cycle 8)
    * - ``wr_engine``
      - ``(aw_cnt_q < AwCntW'(AwQueueDepth));`` (burst room)
      - ``(aw_cnt_q <= AwCntW'(AwQueueDepth));``
-     - no W beat is presented before its AW is queued (cycle 10)
+     - AWVALID once MergeHold cycles have passed since the last commit (cycle 9)
    * - ``wr_engine``
      - ``localparam int unsigned BufPtrW = BufAddrW + 1;`` (staging pointers)
      - ``localparam int unsigned BufPtrW = BufAddrW;``
-     - WLAST on beat AWLEN only, and WVALID within 4 cycles of a taken AW (cycle 13)
+     - WLAST on beat AWLEN only, and a record is a burst of its own (cycle 12)
    * - ``wr_engine``
      - ``assign beat_room_o = used_beats < (BufPtrW + 2)'(BeatBufDepth);``
      - ``assign beat_room_o = used_beats <= (BufPtrW + 2)'(BeatBufDepth);``
-     - WLAST on beat AWLEN only (cycle 13)
+     - WLAST on beat AWLEN only, and each W beat at its own line (cycle 12)
+   * - ``wr_engine``
+     - ``assign s2_writes = s2_valid_q && !s2_q.abandon;`` (staging bound)
+     - ``assign s2_writes = 1'b0;``
+     - WLAST on beat AWLEN only, and each W beat at its own line (cycle 12)
+   * - ``wr_engine``
+     - ``(s1_q.burst_addr[irz_pkg::AxiAddrW-1:GranuleLog2] ==`` (join in one granule)
+     - ``(s1_q.burst_addr[irz_pkg::AxiAddrW-1:GranuleLog2] !=``
+     - each W beat at its own line (cycle 8)
+   * - ``wr_engine``
+     - ``assign s1_continues = !s1_q.rec && (s1_q.region == chain_region) &&``
+     - ``assign s1_continues = !s1_q.rec &&``
+     - every beat of an AW is of one region (cycle 8)
+   * - ``wr_engine``
+     - as above, and ``- CntW'(merge)`` in ``data_cnt_q``
+     - ``assign s1_continues = (s1_q.region == chain_region) &&``, and ``- CntW'(merge && !s2_q.rec)``
+     - a record is a burst of its own (cycle 8)
+   * - ``wr_engine``
+     - ``assign hold_over = open_q && !commit && (hold_q == HoldW'(MergeHold - 1));``
+     - ``... (hold_q == HoldW'(MergeHold));``
+     - AWVALID once MergeHold cycles have passed since the last commit (cycle 7)
+   * - ``wr_engine``
+     - ``commit ? open_len_q + s2_q.len + 1'b1 : open_len_q`` (merged length)
+     - ``commit ? open_len_q + s2_q.len : open_len_q``
+     - AWVALID once MergeHold cycles have passed since the last commit (cycle 8)
+   * - ``wr_engine``
+     - ``(chain_rec || chain_end[BeatIdxW] || (s1_first && !s1_continues) || hold_over);``
+     - ``(chain_rec || chain_end[BeatIdxW] || hold_over);``
+     - while idle every committed data beat is sent (cycle 5)
+   * - ``wr_engine``
+     - ``release_ptr_q <= commit ? write_ptr_q + 1'b1 : commit_ptr_q;``
+     - ``release_ptr_q <= write_ptr_q;``
+     - WVALID within 4 cycles of a taken AW (cycle 9)
    * - ``wr_engine_region``
      - ``assign s1_high_addr = {s1_beat_line, last_strobe(s1_q.strb)};``
      - ``assign s1_high_addr = {s1_beat_line, first_strobe(s1_q.strb)};``
-     - the watched byte lies at or below the limit of the burst's region (cycle 7)
+     - the watched byte lies at or below the limit of the burst's region (cycle 6)
 
-The staging buffer fault in the last ``wr_engine`` row passes every write engine unit test at the
-product sizes, because no unit test fills the 32-beat buffer. With a 3-beat W queue its first
-failure comes in cycle 15, past the depth of the proof, which is why the harness holds 2 W beats.
+The ``beat_room_o`` fault passes every write engine unit test at the product sizes, because no unit
+test fills the 32-beat buffer. With a 3-beat W queue its first failure comes in cycle 15, past the
+depth of the proof, which is why the harness holds 2 W beats.
 
 Not proved
 ~~~~~~~~~~
@@ -554,18 +597,20 @@ Every harness starts in reset and may assert reset again in any later cycle.
      - bounded, 13 cycles from reset, 80 s
    * - ``wr_engine``
      - ``irz_wr_engine_core`` with 1 port, 2 clients, 4 bursts outstanding, 4 staged beats, 2 queued AWs
-       and 2 queued W beats, no records, kill
-     - AW form and region, W beat count, W after AW, kill and idle, reset (see below)
+       and 2 queued W beats, a merge hold of 3 cycles, records, kill
+     - AW form, merging and records, W beat count and place, W after AW, kill and idle, reset (see
+       below)
      - ``abc bmc3``
-     - bounded, 14 cycles from reset, 27 s
+     - bounded, 14 cycles from reset, 129 s
    * - ``wr_engine_region``
      - as ``wr_engine``
      - as ``wr_engine``, and every strobed byte inside the burst's region
      - ``abc bmc3``
-     - bounded, 10 cycles from reset, 28 s
+     - bounded, 10 cycles from reset, 55 s
 
-The read and write engine times were taken one proof at a time on a machine loaded with other jobs
-(a load average of about 30 on 8 cores).
+The read engine time was taken one proof at a time on a machine loaded with other jobs (a load
+average of about 30 on 8 cores). The write engine times come from one run of ``make formal``
+restricted to the three write engine proofs, two at a time, at a load average of about 10.
 
 The entries of the queue proofs carry their push number as data (one bit wider than the count), so
 a lost, repeated or reordered entry shows at the output.
@@ -594,40 +639,65 @@ held until taken, and ``kill_i`` falls only after ``idle_o`` was high. The concu
 the end of ``irz_rd_engine_core`` check the same properties on every burst of every client against a
 model of the bursts in flight, with a return bound of ``NumClients + 8`` cycles.
 
-In the write engine proofs the harness is both clients, the command's region table and the AXI
-slave. Every field of a client beat is free, except that its region index is repeated in address bits
-61 and 60, so the region a burst was checked against can be found again from its AWADDR. The region
-table is free and changes only in reset or while ``kill_i`` and ``idle_o`` are both high. The slave
-takes W beats only of a burst whose AW it has taken, holds at most two such bursts and returns B,
-with any response, only for bursts it has whole. One byte lane, chosen freely and held for the whole
-trace, is watched, so the region property holds for every lane. The staging RAM wrapper is replaced
-by a model that keeps the low 65 bits of each word (the strobes and ``last`` of a beat, all of a B
-tag). The data bits above them reach no checked signal and read back as zero.
+In the write engine proofs the harness is both clients, a record source, the command's region table
+and the AXI slave. Every field of a client beat is free, and so are the valid and address of a
+record, except that a record is aligned to 32 bytes. The harness writes three tags into the low data
+bits of every beat: the region index of its burst (bits 1 and 0), a record flag (bit 2) and the low
+4 bits of the line the beat is written to (bits 6 to 3), which it works out from the first beat's
+address and the beat's place in its burst. So the slave knows which client burst a W beat came from
+without knowing how the port merged it. The region table is free and changes only in reset or while
+``kill_i`` and ``idle_o`` are both high. The slave takes W beats only of a burst whose AW it has
+taken, holds at most two such bursts and returns B, with any response, only for bursts it has whole.
+One byte lane, chosen freely and held for the whole trace, is watched, so the region property holds
+for every lane. The staging RAM wrapper is replaced by a model that keeps the low 72 bits of each
+word (the tags, strobes and ``last`` of a beat, all of a B tag). The data bits above them reach no
+checked signal and read back as zero. From the port's commit stage the harness counts the committed
+beats that no taken AW covers yet, the committed data beats not yet sent on W, and the cycles since
+the last commit.
 
 * Every AW is an aligned INCR burst of 64-byte beats, AWLEN is at most 3, the burst stays inside
-  one 256-byte granule, and its region is valid.
+  one 256-byte granule, and it covers only committed beats.
+* While committed beats have no taken AW and MergeHold cycles have passed since the last commit,
+  AWVALID is high, so an open burst closes within MergeHold idle cycles.
 * WLAST is set on beat AWLEN of each burst and on no other beat.
+* Every W beat is written to its own line (the line bits it carries equal those of AWADDR plus its
+  place in the burst).
+* A record is an AXI burst of its own. Every data beat of an AXI burst has the region of the
+  burst's first beat, and that region is valid, so a merged burst never spans two regions or a
+  record.
 * No W beat is presented before its AW is queued, and WVALID is high within 4 cycles whenever a
   taken AW still owes W beats, so a kill never leaves an AW without its W beats.
-* While ``idle_o`` is high, no AW or W is presented, no taken AW owes W beats and no B is owed.
-* While reset is asserted, every client ready, AWVALID and WVALID is low.
-* In ``wr_engine_region`` only: when a W beat strobes the watched byte, the byte address lies
-  between the base and the limit of the burst's region.
+* No more data beats are sent than were committed. While ``idle_o`` is high, every committed data
+  beat has been sent and no data burst is owed a B response. Records do not count in ``idle_o``.
+* While reset is asserted, every client ready, the record ready, AWVALID and WVALID are low.
+* In ``wr_engine_region`` only: when a data beat strobes the watched byte, the byte address lies
+  between the base and the limit of the region of its burst.
 
 ``kill_i`` is free and falls only after ``idle_o`` was high. The bind module
 ``irz_wr_engine_port_sva`` in ``dv/formal/wr_engine`` carries the concurrent form and is compiled
-into the write engine testbench. On every port it keeps the committed bursts in AW order and in W
-order and checks that every AW is the next committed burst, every strobed byte of a data beat is
-inside the region that burst was checked against, each burst has AWLEN + 1 W beats, W follows a
-taken AW within 4 cycles, and no data burst is open while the port is idle.
+into the write engine testbench. It reads the port's commit stage and AXI signals only, and on every
+port it keeps the committed client bursts in AW order and in W order. It checks that every AW covers
+a run of one or more committed bursts from the head of its queue that continue each other in one
+granule and one region, all of them data, or exactly one record (``p_aw_committed``,
+``p_aw_form``). W beats may come before their AW, so it checks that WLAST falls only at the end of a
+client burst and that W runs on only into a burst that may join it (``p_w_burst_end``), and it
+compares the W grouping with the AWs once both are known (``p_w_count``, ``p_w_grouping``). It also
+checks that every strobed byte of a data beat is inside the region its burst was checked against,
+that W follows a taken AW within 4 cycles, that an AW is presented once MergeHold cycles have passed
+since the last commit while a committed burst has none (``p_merge_closes``), and that no data burst
+is open, from commit to its B response, while the port is idle. Two covers count AXI bursts of two
+and of three client bursts.
 
 Not proved in the queue and engine proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * The error event (``err_valid_o``, ``err_o``), the quota counts, memory protocol errors and
   progress of the request side are not part of the proof.
-* Records, the second port, the error event and W beats taken before their AW are not part of
-  the write engine proofs.
+* The second port, the error event, record completion (``rec_done_o``, ``rec_err_o``) and W beats
+  taken before their AW are not part of the write engine proofs.
+* Only the low 4 bits of each W beat's line are compared, so a fault that changes only the higher
+  address bits of a beat is left to ``p_aw_committed``, which compares whole addresses, and to the
+  unit testbench.
 
 Each queue proof was shown to fail on a copy of the RTL with a one-line fault. The engine faults are
 listed with their lines under Read and write engines.

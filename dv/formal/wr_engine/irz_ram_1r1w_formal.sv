@@ -12,9 +12,9 @@ module irz_ram_1r1w #(
     output logic [Width-1:0] rdata_o
 );
 
-  // only the low bits are kept (strobes and last of a staged beat, all of a b tag); the write data
-  // above them never reaches a checked signal, so it reads back as zero
-  localparam int unsigned KeptW = (Width < 65) ? Width : 65;
+  // only the low bits are kept (the harness's tag bits, strobes and last of a staged beat, all of a
+  // b tag); the write data above them never reaches a checked signal, so it reads back as zero
+  localparam int unsigned KeptW = (Width < 72) ? Width : 72;
 
   logic [KeptW-1:0] storage_q[Depth];
   logic [KeptW-1:0] rdata_q;

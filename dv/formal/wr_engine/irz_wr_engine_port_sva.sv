@@ -1,7 +1,8 @@
 module irz_wr_engine_port_sva #(
     parameter type axi_req_t = irz_pkg::axi_wr_req_t,
     parameter type axi_rsp_t = irz_pkg::axi_wr_rsp_t,
-    parameter int unsigned WBound = 4
+    parameter int unsigned WBound = 4,
+    parameter int unsigned MergeHold = irz_wr_engine_pkg::MergeHold
 ) (
     input logic                                                       clk_i,
     input logic                                                       rst_ni,
@@ -55,6 +56,7 @@ module irz_wr_engine_port_sva #(
   int unsigned          w_axi_beat;
   int unsigned          w_bursts;
   int unsigned          w_wait;
+  int unsigned          quiet;
   logic                 aw_fire;
   logic                 w_fire;
   logic                 b_fire;
@@ -72,6 +74,7 @@ module irz_wr_engine_port_sva #(
   logic                 aw_run_ok;
   logic                 aw_in_granule;
   logic                 groups_paired;
+  logic                 aw_pending;
   logic                 groups_match;
   logic                 data_open;
   irz_pkg::irz_region_t region;
@@ -95,6 +98,7 @@ module irz_wr_engine_port_sva #(
 
     // the aw covers a run of committed bursts from the head of the queue, each joining the one
     // before it, whose beats add up to awlen + 1
+    aw_pending = (aw_queue.size() != 0);
     aw_group = '0;
     aw_rec = 1'b0;
     aw_run_ok = (aw_queue.size() != 0) && (axi_req_o.aw.addr == aw_queue[0].addr);
@@ -173,6 +177,7 @@ module irz_wr_engine_port_sva #(
       w_axi_beat <= 0;
       w_bursts <= 0;
       w_wait <= 0;
+      quiet <= 0;
     end else begin
       if (groups_paired) begin
         void'(aw_groups.pop_front());
@@ -211,6 +216,7 @@ module irz_wr_engine_port_sva #(
         end
       end
 
+      quiet <= commit ? 0 : (quiet < MergeHold) ? quiet + 1 : quiet;
       open_bursts <= open_bursts + int'(aw_fire) - int'(w_fire && axi_req_o.w.last);
       if (open_bursts > 0 && !axi_req_o.w_valid) begin
         w_wait <= w_wait + 1;
@@ -226,6 +232,25 @@ module irz_wr_engine_port_sva #(
     aw_fire |-> aw_run_ok && aw_in_granule && (!aw_rec || aw_group.bursts == 1);
   endproperty
   assert property (p_aw_committed);
+
+  property p_aw_form;
+    @(posedge clk_i) disable iff (!rst_ni)
+    axi_req_o.aw_valid |-> axi_req_o.aw.size == irz_pkg::AxiSize64B &&
+        axi_req_o.aw.burst == irz_pkg::AxiBurstIncr && aw_in_granule;
+  endproperty
+  assert property (p_aw_form);
+
+  // a burst left open closes within MergeHold cycles of the last commit, so its aw is presented
+  property p_merge_closes;
+    @(posedge clk_i) disable iff (!rst_ni) aw_pending && quiet >= MergeHold |-> axi_req_o.aw_valid;
+  endproperty
+  assert property (p_merge_closes);
+
+  // axi bursts of two and of three client bursts
+  c_merge_two :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) aw_fire && aw_run_ok && aw_group.bursts == 2);
+  c_merge_three :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) aw_fire && aw_run_ok && aw_group.bursts == 3);
 
   property p_w_committed;
     @(posedge clk_i) disable iff (!rst_ni) axi_req_o.w_valid |-> w_known;
@@ -271,7 +296,8 @@ endmodule
 
 bind irz_wr_engine_port irz_wr_engine_port_sva #(
     .axi_req_t(axi_req_t),
-    .axi_rsp_t(axi_rsp_t)
+    .axi_rsp_t(axi_rsp_t),
+    .MergeHold(MergeHold)
 ) u_port_sva (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
