@@ -75,7 +75,7 @@ column says whether that test exists in this repository today.
      - serious
      - Staging is 32 KB of 1R1W RAM per unit, and A requests are issued only against staging slots
        already reserved.
-     - ``spmv_perf_fp32_8192`` in ``make test``: 82.8% useful read beats, 103,919 cycles (present,
+     - ``spmv_perf_fp32_8192`` in ``make test``: 82.3% useful read beats, 104,493 cycles (present,
        passing).
    * - R7
      - Each port's reorder buffer returned one beat per cycle, so four in-order A channels whose heads
@@ -92,8 +92,8 @@ column says whether that test exists in this repository today.
      - The converter uses two write channels, one per port. FP64 below about 0.4% density cannot reach
        one nonzero per cycle on two write ports, so the target is measured in FP32 and the FP64 figure
        is reported beside it.
-     - ``convert_perf_fp32_8192`` in ``make test``: 1.021 nonzeros per cycle (328,599 cycles), and
-       ``convert_perf_fp64_8192`` in ``make perf`` beside it at 1.004 (present, passing).
+     - ``convert_perf_fp32_8192`` in ``make test``: 1.020 nonzeros per cycle (328,910 cycles), and
+       ``convert_perf_fp64_8192`` in ``make perf`` beside it at 1.003 (present, passing).
    * - R9
      - SPGEMM on the banded matrix. Small k-groups at window edges stall the 13-cycle recurrence for
        about 72 cycles per 16-row window, and B row metadata read per A block saturates the metadata
@@ -101,7 +101,7 @@ column says whether that test exists in this repository today.
      - serious
      - B row metadata sits in a k-indexed table read once per distinct k. Windows go up to 32 rows
        (P = 64), and k-groups over 16 members are split. About 81% is estimated.
-     - ``spgemm_perf_fp32_banded_4096`` in ``make test``: 75.0% busy, 27,536 cycles (present,
+     - ``spgemm_perf_fp32_banded_4096`` in ``make test``: 74.2% busy, 27,835 cycles (present,
        passing).
    * - R10
      - Cyclic reuse of 9 long B rows, each spanning every set. LRU among unpinned ways misses on every
@@ -319,4 +319,16 @@ fixes are part of the plan and their tests do not exist yet.
        ``empty_spmv_back_to_back`` (empty SPMV commands right after other commands), and
        ``abort_sweep_spmv``, ``abort_sweep_spgemm``, ``abort_sweep_convert`` and ``abort_sweep_dot``
        (aborts swept over the first cycles of a command) (present).
-
+   * - W1
+     - The memory model of the targets answers writes after 300 to 400 cycles as well as reads. C values
+       and CONVERT outputs leave as single-beat bursts, and 128 bursts outstanding per write port
+       cover only about 0.73 bursts per cycle over both ports at a B latency of 350 cycles. SPGEMM on
+       the banded 4,096 matrix falls to 60.9% busy and CONVERT to 0.63 nonzeros per cycle.
+     - serious (missed targets)
+     - Each write port merges data bursts of one region that continue each other in a 256-byte granule
+       into one AXI burst, holding a committed burst open for up to MergeHold cycles for the next.
+       The target cases run with R and B after 300 to 400 cycles.
+     - ``spgemm_perf_fp32_banded_4096`` and ``convert_perf_fp32_8192`` in ``make test`` with
+       ``+wr_latency=300 +wr_jitter=100``, and the write engine tests ``wr_merge_walk``,
+       ``wr_merge_walk_bounds``, ``wr_testcfg_merge_walk`` and ``wr_throughput_merge_single_beat``
+       (present, passing).

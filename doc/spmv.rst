@@ -591,12 +591,12 @@ Results
        configuration, memory latency 300 to 400 cycles, no stalls
      - 99,703 cycles, 0.809 blocks per cycle per unit
    * - ``spmv_perf_fp32_8192`` at the top level (``make test``)
-     - 103,919 cycles, 82.8% of peak read beats useful
+     - 104,493 cycles, 82.3% of peak read beats useful (R and B after 300 to 400 cycles)
 
 The throughput case of the testbench ran 105,695 cycles with in-order read models before the read
 engine was put in. With the read engine, 16 staging words per context and 8 RdMetaIdx IDs it ran
 116,981 cycles, near the 116,267 cycles that the top level measured with those limits, so the
 testbench now shows the read engine's limits. The top-level figure meets the 80% target and misses
-the 85% aim by 2,706 cycles. It took 103,695 cycles before the units had their boundary registers,
+the 85% aim by 3,280 cycles. It took 103,695 cycles before the units had their boundary registers,
 which shift by a cycle the order in which rows reach the units. The stall counts point to the A slot pool as the next limit (see
 `Throughput budget`_).
