@@ -1217,10 +1217,10 @@ those of its blocks, and include its flop FIFOs and RAM wrappers.
      - 30,914
      - blocks
    * - ``irz_wr_engine``
-     - 60,737
+     - 62,894
      - ``wr_engine``
-     - ``wr_engine_port`` (2, 20,516)
-     - 19,705
+     - ``wr_engine_port`` (2, 20,959)
+     - 20,976
      - blocks
    * - ``irz_spmv_unit``
      - 84,826

@@ -167,7 +167,7 @@ from synthesis at that configuration (doc/flow.rst, Layout):
 | `irz_spmv_path`, own logic | 9,370 | `spmv_unit` (4), `spmv_gather`, `scale` | about 10,300 with the row dispatch | waits for the scaling stage |
 | `irz_spmm_src` | 29,038 | - | 29,038 | whole |
 | `irz_out_asm` | 51,538 | `out_value_queue` (20,143) | 30,914 | blocks |
-| `irz_wr_engine` | 60,737 | `wr_engine_port` (2, 20,516) | 19,705 | blocks |
+| `irz_wr_engine` | 62,894 | `wr_engine_port` (2, 20,959) | 20,976 | blocks |
 | `irz_spmv_unit` | 84,826 | `spmv_idx_buf` (21,439), `spmv_unit_issue` (27,714) | 35,673 | blocks |
 | `irz_cmd_proc` | 106,699 | `cmd_queue` (16, 2,664), `cmd_check` (40,287) | 23,739 | blocks |
 | `irz_spmm_gather` | 115,761 | `spmm_gather_pack_row` (4, 10,677), `spmm_gather_pack_emit` (12,402), `spmm_gather_addr` (22,205) | 38,428 | blocks |
