@@ -1529,14 +1529,14 @@ three cores (``PNR_CORES``).
      - 0
      - 0
      - 34 min
-   * - ``glue`` (two cores)
+   * - ``glue``
      - 8,868
      - 704.7
      - +1,194.1, +1,525.6
      - +7.5, +10.9
      - 0
      - 0
-     - 83 min
+     - 35 min
 
 The first attempt at the write port, at 40% with the grid and routing stopped at M5, ended in global
 routing with 946 overflows (537 on M4 and 290 on M2) around its 14 ``fakeregfile_32x46`` macros,

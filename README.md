@@ -198,7 +198,7 @@ reports of each run:
 | irz_vec_int8_lane (INT8 lane, block of the vector unit) | `IrzLayoutCfg` | 3,445 | 403.0 | +1,282.8 / +1,780.0 | +71.7 / +44.5 | 0 | 0 | 5 min on 3 cores, 2.1 GB | `make pnr UNIT=vec_int8_lane` |
 | irz_block_stage_delay (operand delay step, block of the block unit) | `IrzLayoutCfg` | 10,099 | 1,520.1 | +1,563.7 / +1,903.3 | +13.4 / +15.9 | 0 | 0 | 14 min on 3 cores, 3.8 GB | `make pnr UNIT=block_stage_delay` |
 | irz_out_value_queue (value queue, block of the output assembler) | `IrzLayoutCfg` | 21,633 | 3,275.0 | +1,226.1 / +1,705.5 | +13.2 / +14.3 | 0 | 0 | 34 min on 3 cores, 7.3 GB | `make pnr UNIT=out_value_queue` |
-| irz_spgemm_top, its glue alone with the units' links as ports | `IrzLayoutCfg` | 8,868 | 704.7 | +1,194.1 / +1,525.6 | +7.5 / +10.9 | 0 | 0 | 83 min on 2 cores, 7.0 GB | `make pnr UNIT=glue` |
+| irz_spgemm_top, its glue alone with the units' links as ports | `IrzLayoutCfg` | 8,868 | 704.7 | +1,194.1 / +1,525.6 | +7.5 / +10.9 | 0 | 0 | 35 min on 3 cores, 7.1 GB | `make pnr UNIT=glue` |
 
 Run time is the sum of the flow's steps and peak memory the largest of any step, both from the
 flow's logs. Each run writes a digest of its inputs, and syn/pnr_table.py shows whether it still
