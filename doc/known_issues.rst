@@ -71,7 +71,7 @@ Targets
    * - SPMM FP32, 4,096 square from scipy.sparse.random at density 0.5%, ncols 128, block units at
        least 70% busy (an aim, not a requirement)
      - Missed: 23.2% (2,791,508 cycles, ``make perf``, test ``spmm_perf_fp32_4096``), or 0.93 block
-       products per cycle. The same A gives 20.5% with ncols 64 (1,582,938 cycles,
+       products per cycle. The same A gives 20.4% with ncols 64 (1,583,253 cycles,
        ``spmm_perf_fp32_4096_ldb64``) and 6.2% with ncols 16 (1,307,094 cycles,
        ``spmm_perf_fp32_4096_n16``). PERF_BUSY equals the block products in all three and the results
        are bit-exact. SPMM throughput, under Weaknesses, gives the limits.

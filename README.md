@@ -120,7 +120,7 @@ cycles after their request and no stalls.
 | AXPY FP32, 2^20 + 3 elements, elements per cycle | 15.7 (66,674 cycles) | one beat of x and y per cycle (16) | `make perf` (test `axpy_fp32_1048579`) |
 | DOT FP32, 2^20 + 3 elements, elements per cycle | 0.333 (3,146,623 cycles) | the sum path (one per 3 cycles) | `make perf` (test `dot_perf_fp32_1048579`) |
 | SPMM FP32, 4,096 square from scipy.sparse.random at density 0.5% (80,928 blocks), ncols = ldb = ldc = 128, beta 0, block units busy (PERF_BUSY / 4 PERF_CYCLES) | 23.2% (2,791,508 cycles, 0.928 block products per cycle) | aim of 70%, not a requirement | `make perf` (test `spmm_perf_fp32_4096`) |
-| SPMM FP32, same A, ncols = ldb = ldc = 64, block units busy | 20.5% (1,582,938 cycles, 0.818 block products per cycle) | aim of 70% | `make perf` (test `spmm_perf_fp32_4096_ldb64`) |
+| SPMM FP32, same A, ncols = ldb = ldc = 64, block units busy | 20.4% (1,583,253 cycles, 0.818 block products per cycle) | aim of 70% | `make perf` (test `spmm_perf_fp32_4096_ldb64`) |
 | SPMM FP32, same A, ncols = ldb = ldc = 16, block units busy | 6.2% (1,307,094 cycles, 0.248 block products per cycle) | aim of 70% | `make perf` (test `spmm_perf_fp32_4096_n16`) |
 | top-level simulation speed on `spmv_perf_fp32_8192` | about 1,770 cycles per second with the eight cores at a load average of 8, and 1,570 at 10, so the figure of an idle machine is not known (2,470 on an earlier design, before the gather directory kept its flops per line) | at least 2,000 | `make perf` |
 | self-checking tests of `make test`: nineteen unit testbenches (320 tests), the model self-check and case generation, and the CI set of 180 top-level cases (three of them the targets above), against the reference model | 502 passed, 0 failed | all pass | `make test` |
