@@ -305,8 +305,10 @@ PNR_FLOW_out_value_queue := SYNTH_MEMORY_MAX_BITS=8192
 PNR_PINS := PLACE_PINS_ARGS="-min_distance 1 -min_distance_in_tracks"
 # the 14 register file macros of the write port left 946 global routing overflows at 40% with
 # routing up to M5, so the port takes 30% and wider macro halos; hold repair keeps a margin, because
-# routing left -4.0 ps at BC on the write data of a register file, whose hold time is 50 ps
-PNR_FLOW_wr_engine_port := $(PNR_PINS) CORE_UTILIZATION=30 MACRO_PLACE_HALO="4 4" HOLD_SLACK_MARGIN=10
+# routing left -4.0 ps at BC on the write data of a register file, whose hold time is 50 ps; with
+# halos of 4 um two macros 8 um apart left the rows between them without an M5 strap, so the power
+# grid check failed on their cells, and halos of 6 um keep every gap wide enough for one
+PNR_FLOW_wr_engine_port := $(PNR_PINS) CORE_UTILIZATION=30 MACRO_PLACE_HALO="6 6" HOLD_SLACK_MARGIN=10
 # detailed routing of the write engine was ended by the memory limit at 12.3 GB, a fifth of the way
 # through its first pass, beside another layout; the router's memory grows with its threads
 PNR_FLOW_wr_engine := $(PNR_PINS) NUM_CORES=2

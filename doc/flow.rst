@@ -1466,13 +1466,13 @@ three cores (``PNR_CORES``).
      - DRC
      - Run time
    * - ``wr_engine_port``
-     - 22,516
-     - 4,580.8
-     - +1,399.8, +1,581.7
-     - +31.9, +6.9
+     - 23,657
+     - 4,720.3
+     - +985.7, +1,559.5
+     - +36.0, +19.5
      - 0
      - 0
-     - 42 min
+     - 41 min
    * - ``cmd_queue (two cores)``
      - 3,032
      - 341.0
@@ -1547,8 +1547,12 @@ row unconnected to VDD under that grid, so the flow wrote no final layout and no
 database (22,220 cells, 4,564.5 um2, no unrouted net and no DRC violation) missed hold at BC by
 4.0 ps on the write data of one register file macro, whose hold time is 50 ps. The third attempt, in
 the row above, keeps the platform grid, routes up to M6 and repairs hold with a margin of 10 ps
-(``HOLD_SLACK_MARGIN``). It meets every check, with a peak of 9.3 GB in detailed routing, which took
-28 of its 42 minutes.
+(``HOLD_SLACK_MARGIN``), and met every check before write merging was added. With write merging
+the port synthesizes to 20,959 cells. Its first run at halos of 4 um routed with no violation, and its
+final report stopped at the power grid check (``PSM-0069``) on 1,000 cells in the 8 um between two
+register file macros at the bottom edge, where the M5 straps are kept 2 um from each macro and none
+was left to reach the rows. With halos of 6 um, in the row above, the macros are at least 12 um apart
+and the run meets every check, with a peak of 9.5 GB.
 
 The command check met every check at its second attempt, with a peak of 11.0 GB in detailed routing,
 which took 83 of its 98 minutes. Its first attempt was ended by the machine's memory limit in

@@ -342,10 +342,10 @@ Directed cases written from the interface specification sit in ``dv/tests/cases`
 by the reference model are written to ``build/cases`` at test time. Both are listed in
 ``dv/tests/top_tests.txt``, and the performance cases in ``dv/tests/perf_tests.txt``.
 
-CI runs a fixed set of 180 of these tests, named in ``dv/tests/ci_tests.txt`` (``make test``).
+CI runs a fixed set of 181 of these tests, named in ``dv/tests/ci_tests.txt`` (``make test``).
 The set is chosen so that it still runs every command in every type, every status that can reach a
 record, every reset case, the covering test of every design review row that runs at the top level,
-and every cover point below. The other 381 lines of ``top_tests.txt`` and the 26 tests at the
+and every cover point below. The other 381 lines of ``top_tests.txt`` and the 27 tests at the
 reduced configuration run in ``make regress``, and the 21 long cases of ``perf_tests.txt`` outside
 the set in ``make perf``. Neither of the two runs in CI.
 

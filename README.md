@@ -190,7 +190,7 @@ reports of each run:
 | run | configuration | cells | area (um2) | setup WC / BC (ps) | hold WC / BC (ps) | unrouted nets | DRC | run time, peak memory | measured by |
 |---|---|---|---|---|---|---|---|---|---|
 | irz_spmm_src (SPMM window source, whole unit) | `IrzTestCfg`, up to M7 | 26,018 | 4,783.1 | +1,097.9 / +1,670.8 | +21.0 / +7.1 | 0 | 0 | 40 min on 3 cores, 9.3 GB | `make pnr UNIT=spmm_src` |
-| irz_wr_engine_port (write port, block of the write engine) | `IrzLayoutCfg` | 22,516 | 4,580.8 | +1,399.8 / +1,581.7 | +31.9 / +6.9 | 0 | 0 | 42 min on 3 cores, 9.1 GB | `make pnr UNIT=wr_engine_port` |
+| irz_wr_engine_port (write port, block of the write engine) | `IrzLayoutCfg` | 23,657 | 4,720.3 | +985.7 / +1,559.5 | +36.0 / +19.5 | 0 | 0 | 41 min on 3 cores, 9.5 GB | `make pnr UNIT=wr_engine_port` |
 | irz_cmd_queue (command queue, block of the command processor) | `IrzLayoutCfg` | 3,032 | 341.0 | +924.6 / +1,338.0 | +15.1 / +16.8 | 0 | 0 | 15 min on 2 cores, 1.7 GB | `make pnr UNIT=cmd_queue` |
 | irz_spmv_idx_buf (index buffer, block of the SpMV unit) | `IrzLayoutCfg` | 24,630 | 5,644.2 | +1,248.3 / +1,564.4 | +33.1 / +3.1 | 0 | 0 | 44 min on 3 cores, 8.5 GB | `make pnr UNIT=spmv_idx_buf` |
 | irz_cmd_check (descriptor check, block of the command processor) | `IrzLayoutCfg` | 41,080 | 4,903.0 | +930.7 / +1,639.2 | +15.4 / +13.0 | 0 | 0 | 98 min on 3 cores, 11.0 GB | `make pnr UNIT=cmd_check` |
@@ -203,14 +203,14 @@ reports of each run:
 Run time is the sum of the flow's steps and peak memory the largest of any step, both from the
 flow's logs. Each run writes a digest of its inputs, and syn/pnr_table.py shows whether it still
 matches the tree (doc/flow.rst, Layout), so results taken at several commits stand for the present
-RTL only where it does. The write port, the command queue and the SpMV index buffer were laid out at
-an earlier commit, before digests were written. Since then only the package and the scaling stage
-files in the SpMV path's file list have changed, and synthesis of the three gives the same netlists
-as at that commit, but their runs carry no digest.
+RTL only where it does. The command queue and the SpMV index buffer were laid out at an earlier
+commit, before digests were written. Since then only the package and the scaling stage files in the
+SpMV path's file list have changed, and synthesis of the two gives the same netlists as at that
+commit, but their runs carry no digest.
 
-The write port met every check at its third attempt. The first stopped in global routing with
-congestion, and the second, with a power grid that stopped at M5, missed hold at BC by 4.0 ps and
-failed the flow's power grid check (doc/flow.rst, Layout results). irz_spmm_src was laid out whole
+The write port, with write merging, met every check with macro halos of 6 um. With the 4 um halos of
+its earlier layout, two register file macros 8 um apart left rows without a power strap and the
+flow's power grid check failed (doc/flow.rst, Layout results). irz_spmm_src was laid out whole
 before `IrzLayoutCfg` was defined, and the two configurations differ in no parameter that it reads.
 It routes up to M7 and must run again up to M6 to serve as a block of the top. The top's glue met
 every check on its own, with the units cut out. The first run of the write engine around its two
