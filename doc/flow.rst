@@ -1549,7 +1549,7 @@ database (22,220 cells, 4,564.5 um2, no unrouted net and no DRC violation) misse
 the row above, keeps the platform grid, routes up to M6 and repairs hold with a margin of 10 ps
 (``HOLD_SLACK_MARGIN``), and met every check before write merging was added. With write merging
 the port synthesizes to 20,959 cells. Its first run at halos of 4 um routed with no violation, and its
-final report stopped at the power grid check (``PSM-0069``) on 1,000 cells in the 8 um between two
+final report stopped at the power grid check (``PSM-0069``) on cells in the 8 um between two
 register file macros at the bottom edge, where the M5 straps are kept 2 um from each macro and none
 was left to reach the rows. With halos of 6 um, in the row above, the macros are at least 12 um apart
 and the run meets every check, with a peak of 9.5 GB.
