@@ -14,8 +14,8 @@ Features not in this build
      - Reason
    * - ``make pnr``, ``make gate``
      - Not complete. The layout plan in doc/flow.rst holds 72 runs within the limit at
-       ``IrzLayoutCfg``. Ten have been laid out and meet every check: the write port (at its third
-       attempt), a command queue, the SpMV index buffer, the command check (at its second), the INT8
+       ``IrzLayoutCfg``. Ten have been laid out and meet every check: the write port (with write
+       merging, at macro halos of 6 um), a command queue, the SpMV index buffer, the command check (at its second), the INT8
        lanes of the block unit and of the vector unit, an operand delay step of the block unit, the value queue of the output assembler, the top's glue alone, and irz_spmm_src whole, routed up to M7, so that
        it must run again up to M6 to serve as a block of the top. No parent has been laid out to the
        end. The write engine around its two ports failed twice. The first attempt stopped in global
@@ -28,10 +28,11 @@ Features not in this build
        cannot hold it beside its other jobs. A parent's routing memory follows its core, so the
        parents need a smaller core (halo or channels between blocks) before they can be routed
        here. The output assembler's first run was stopped in global routing. The others have not
-       been run. The netlist of the top at ``IrzTestCfg`` (5,202,603
-       cells without the block array, ``make gate``) passes the reset check in Icarus
+       been run. The gate-level checks have not been run since write merging was added to the write
+       port. Before that change the netlist of the top at ``IrzTestCfg`` (5,202,603
+       cells without the block array, ``make gate``) passed the reset check in Icarus
        (``make gate-reset``) and the top-level test ``spmv_hand_fp32_4x4`` in Verilator
-       (``make gate-test``) on the present RTL. The reset check simulates only the
+       (``make gate-test``). The reset check simulates only the
        cone of the control outputs (3,059,241 cells), because Icarus cannot hold the whole netlist,
        and needs a memory limit of 16 GB. The block array is RTL, not gates, in both checks, because
        its four block units map to about 5.4 million cells. Only one top-level test runs on the

@@ -139,7 +139,7 @@ cycles after their request and no stalls.
 | formal, write engine: every strobed byte inside its region | bounded, 10 cycles, 55 s; reaches every state above except the W beat read past the staging wrap | | `make formal` (proof `wr_engine_region`) |
 | `.ci/run` (lint, elab, test, coverage, mutants, formal) in a fresh clone with an empty HOME, `taskset -c 0,1` and `TEST_JOBS=2` | 55 minutes (lint 2, test 40, coverage 0, mutants 11, formal 2, elab beside them), 777 checks passed and 0 failed; a synthesis and other tests ran on the other six cores; measured one commit before the flushable skid stage became a common cell, whose affected tests were run again | 100 minutes on two cores | `.ci/run` |
 | `.ci/run` in a fresh clone with an empty HOME on eight cores (`TEST_JOBS` = 6) | 22 minutes (lint 1, test 13, coverage 0, mutants 6, formal 2, elab beside them), 782 checks passed and 0 failed, while a layout ran on three of the cores; 32 GB of disk free at its start | aim of 30 minutes on eight cores | `.ci/run` |
-| timing of the whole top at `IrzTestCfg` across its units (each synthesized part timed alone and then as an OpenSTA timing model under the gates of the top, block array as its model, slow corner, 2.78 ns, layout SDC, before placement) | worst path between units +472.4 ps, from the write engine (`beat_ready_o[0]`) to the scale stage of the SpMV path (`wr_ready_i`); worst path overall +362.8 ps, inside the read engine; worst part of the block array +407.5 ps (block unit); 14 minutes with `STA_REUSE=1 STA_JOBS=3` after 35 minutes of part synthesis, 3.2 GB in the largest OpenSTA run; the models ignore input slew, so nets with slow edges read optimistic (doc/known_issues.rst) | no negative slack | `make sta-top` |
+| timing of the whole top at `IrzTestCfg` across its units (each synthesized part timed alone and then as an OpenSTA timing model under the gates of the top, block array as its model, slow corner, 2.78 ns, layout SDC, before placement) | run before write merging was added to the write port, not since: worst path between units +472.4 ps, from the write engine (`beat_ready_o[0]`) to the scale stage of the SpMV path (`wr_ready_i`); worst path overall +362.8 ps, inside the read engine; worst part of the block array +407.5 ps (block unit); 14 minutes with `STA_REUSE=1 STA_JOBS=3` after 35 minutes of part synthesis, 3.2 GB in the largest OpenSTA run; the models ignore input slew, so nets with slow edges read optimistic (doc/known_issues.rst) | no negative slack | `make sta-top` |
 | read engine, beats per cycle per port at 300 + 100 cycles latency | 1.00 on each port | 1 | `make test-unit UNIT=rd_engine` (test `rd_rate_default_cfg`) |
 | write engine, beats per cycle per port, 4-beat bursts | 1.00 on each port | 1 | `make test-unit UNIT=wr_engine` (test `wr_throughput_burst4`) |
 | write engine, beats per cycle per port, back-to-back single-beat bursts merged by the port, B after 300 to 400 cycles | 0.999 to 1.000 | 1 | `make test-unit UNIT=wr_engine` (test `wr_throughput_merge_single_beat`) |
@@ -236,10 +236,11 @@ four block units map to about 5.4 million cells, and runs two checks on the netl
 standard cell replaced by its liberty function (dv/gate/cells.py). The reset check runs in Icarus on
 the cone of the control outputs, the 3,059,241 cells and the macros and black boxes that can reach
 them (dv/gate/cone.py), because Icarus cannot hold the whole netlist. Started from x with every input
-at zero, it passes on the present RTL: every control output (ARVALID, RREADY, AWVALID, WVALID,
+at zero, it passed on the RTL before write merging was added to the write port: every control output (ARVALID, RREADY, AWVALID, WVALID,
 BREADY, PREADY, PSLVERR, `irq_o`) is known at the end of reset and in each of the 32 cycles after it
 (`make gate-reset`, 11 minutes of steps, 11.5 GB in Icarus). The top-level test runs in Verilator
 (`make gate-test`) with each synthesized part built as a library of its own, because no Verilator
-run can hold the whole netlist on this machine. On the present RTL the test
-`spmv_hand_fp32_4x4` passes on the gates (`make gate-test`, 18 part libraries built one at a time
-in 7,302 s, 8.1 GB in the largest, then 6 minutes to build and run the test).
+run can hold the whole netlist on this machine. On the RTL before write merging the test
+`spmv_hand_fp32_4x4` passed on the gates (`make gate-test`, 18 part libraries built one at a time
+in 7,302 s, 8.1 GB in the largest, then 6 minutes to build and run the test). Neither check nor `make sta-top` has been run with write
+merging (doc/known_issues.rst).
