@@ -123,10 +123,10 @@ cycles after their request and no stalls.
 | SPMM FP32, same A, ncols = ldb = ldc = 64, block units busy | 20.4% (1,583,253 cycles, 0.818 block products per cycle) | aim of 70% | `make perf` (test `spmm_perf_fp32_4096_ldb64`) |
 | SPMM FP32, same A, ncols = ldb = ldc = 16, block units busy | 6.2% (1,307,094 cycles, 0.248 block products per cycle) | aim of 70% | `make perf` (test `spmm_perf_fp32_4096_n16`) |
 | top-level simulation speed on `spmv_perf_fp32_8192` | about 1,770 cycles per second with the eight cores at a load average of 8, and 1,570 at 10, so the figure of an idle machine is not known (2,470 on an earlier design, before the gather directory kept its flops per line) | at least 2,000 | `make perf` |
-| self-checking tests of `make test`: nineteen unit testbenches (320 tests), the model self-check and case generation, and the CI set of 180 top-level cases (three of them the targets above), against the reference model | 502 passed, 0 failed | all pass | `make test` |
-| the other top-level cases: 381 at the default configuration and 26 at `IrzTestCfg` | 407 passed, 0 failed, in 34 minutes with `TEST_JOBS=3` beside other jobs (load average 9 to 15 on eight cores, and 27 minutes in a run at a load of about 11 before three race streams were regenerated). The longest case, `spmm_ncols8200_fp32_row600`, takes 14 to 16 minutes | all pass | `make regress` |
+| self-checking tests of `make test`: nineteen unit testbenches (326 tests), the model self-check and case generation, and the CI set of 181 top-level cases (three of them the targets above), against the reference model | 509 passed, 0 failed | all pass | `make test` |
+| the other top-level cases: 381 at the default configuration and 27 at `IrzTestCfg` | 408 passed, 0 failed, in 26 minutes with `TEST_JOBS=3` on six cores, beside a layout and a two-core CI run. The longest case, `spmm_ncols8200_fp32_row600`, takes 14 to 16 minutes | all pass | `make regress` |
 | mutants (40 rows over seventeen units), each a run of its catching test against one build per testbench that holds every row of it behind a run-time select | 37 killed, 1 proved equivalent by eqy, 2 survivors waived with their reasons | every row killed or justified, at most two waived | `make mutants` |
-| line and branch coverage of `rtl/` over `make test` | 99.8% of 6,592 lines, 99.4% of 2,862 branches; 191 of 191 cover points hit | 90%, and the test plan's cover points | `make coverage` after `make test` |
+| line and branch coverage of `rtl/` over `make test` | 99.8% of 6,620 lines, 99.4% of 2,886 branches; 191 of 191 cover points hit | 90%, and the test plan's cover points | `make coverage` after `make test` |
 | formal, FIFO, RAM FIFO and skid buffer | unbounded (abc pdr) | | `make formal` (proofs `fifo`, `fifo_ram`, `skid`) |
 | formal, command queues 0 and 1 with the sequencer and record stage: records in commit order, none lost or repeated, completion ring slots and flow control | unbounded (k-induction, depth 2), 19 s | | `make formal` (proof `cmd_queue`) |
 | formal, output assembler entries: row pointers never decrease, column indices strictly increase in a row and stay below cap | unbounded (k-induction, depth 6), 19 s | | `make formal` (proof `out_asm`) |
