@@ -158,12 +158,13 @@ Weaknesses
        placement. It stays inside the SpMV path, so it does not cross a unit of the top, but the
        valid of that link depends on the kill of the same cycle.
    * - CI run time
-     - ``.ci/run`` in a fresh clone on two cores (``taskset -c 0,1``, ``TEST_JOBS=2``) took 55
-       minutes, within the limit of 100: lint 2, test 40, coverage 0, mutants 11 and formal 2, with
-       ``elab`` beside them. It has not been run on two cores since the SPMM release cases, the
-       stress and race streams and the layout splits of the RTL were added; four of the new cases
-       joined the CI set. On eight cores it took 23 minutes on the present commit, within the
-       30-minute aim, with a layout on three of the cores. The top-level build with coverage is the longest step of ``make test``.
+     - ``.ci/run`` in a fresh clone on two cores (``taskset -c 0,1``, ``TEST_JOBS=2``) took 59
+       minutes on the present RTL and tests, within the limit of 100: lint 2, test 42, coverage 0,
+       mutants 12 and formal 3, with ``elab`` beside them. The write engine proof ``wr_engine`` took
+       129 s of its 240 s time-out at a load of about 10, the closest of any proof to its limit. On
+       eight cores it took 23 minutes at a commit before write merging, within the 30-minute aim, and
+       has not been run there since. The top-level build with coverage is the longest step of
+       ``make test``.
    * - Elaboration cost
      - ``make elab`` keeps the hierarchy that slang gives, which is one module per instance, so the
        256 FMA lanes are still checked 256 times. A run on the whole top took 6.6 minutes and 3.4 GB
