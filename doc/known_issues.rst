@@ -162,7 +162,7 @@ Weaknesses
        minutes on the present RTL and tests, within the limit of 100: lint 2, test 42, coverage 0,
        mutants 12 and formal 3, with ``elab`` beside them. The write engine proof ``wr_engine`` took
        129 s of its 240 s time-out at a load of about 10, the closest of any proof to its limit. On
-       eight cores it took 23 minutes at a commit before write merging, within the 30-minute aim, and
+       eight cores it took 22 minutes at a commit before write merging, within the 30-minute aim, and
        has not been run there since. The top-level build with coverage is the longest step of
        ``make test``.
    * - Elaboration cost
