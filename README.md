@@ -60,8 +60,8 @@ ascending k, round-to-nearest-even), so they never depend on memory timing.
   cycle) in the vector unit.
 - Read engine with 128 IDs per port, each freed when the last beat of its burst lands, reorder slots
   held apart from the IDs until the client takes the data, and in-order return per client. Write
-  engine with output-region checks that let no AW leave outside its region, and a separate
-  completion-record channel.
+  engine with output-region checks that let no AW leave outside its region, merging of writes that
+  continue each other into bursts of up to four beats, and a separate completion-record channel.
 - Block multiply array with FP32, FP64, BF16 and INT8 lanes.
 - A reset stage in every unit, so all units leave reset on the same edge, and a register at every
   unit's boundary for the command start, the command fields and kill. No combinational path runs
