@@ -333,24 +333,9 @@ windows that reuse a half while its results are still in flight.
 Timing
 ------
 
-``make synth TOP=irz_accum`` synthesizes the accumulator alone at ``IrzDefaultCfg`` with the stock flow
-on ASAP7 and times the netlist at the slow corner with a 2,780 ps clock, without placement.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - Result
-   * - cells
-     - 163,805, of which 256 are ``fakeregfile_128x64``
-   * - area
-     - 90,638 um2
-   * - worst setup slack
-     - 757 ps
-
-The worst path runs from ``acc_res_i`` through the write address to the address pins of the RAM
-macros. Most of its delay is the unbuffered fanout of the write address to the eight macros of each
-RAM, which placement buffers.
+``make synth TOP=irz_accum`` synthesizes the accumulator alone at ``IrzDefaultCfg``. Its cells, area
+and worst setup slack, and the path that sets that slack, are given in the build and check flow
+document (Synthesis, Results).
 
 Verification
 ------------

@@ -397,31 +397,9 @@ of two less a tiny product, and skipped operations with signaling NaN addends.
 Timing
 ------
 
-Each lane is synthesized alone with the stock flow on ASAP7 at the slow corner with a 2,780 ps clock
-and turned into a Liberty timing model. The block unit is then synthesized with its lanes as black
-boxes timed through those models, so the operand selection, the cascade wiring between the lanes
-and the result paths are timed (``make synth TOP=irz_block_array``, method in doc/flow.rst). The
-netlists are timed with OpenSTA without placement or wire parasitics.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Module
-     - Area (um2)
-     - Worst setup slack (ps)
-   * - irz_fma_fp32
-     - 1,185
-     - +1,382.6
-   * - irz_fma_fp64
-     - 4,224
-     - +1,230.0
-   * - irz_mac_int8
-     - 161
-     - +1,911.0
-   * - irz_block_unit, lanes as models
-     - 164,566 with its lanes
-     - +498.8
-
-The worst path of the block unit runs from the ``prod_i`` input through the FP64 operand select to a
-lane's ``b_i``. The lane-to-lane cascade has +1,194.8 ps (FP32) and +1,262.5 ps (FP64) of slack, the
-result paths +1,834.8 ps and the paths between the unit's own flops +887.0 ps.
+Each lane is synthesized alone and turned into a Liberty timing model. The block unit is then
+synthesized with its lanes as black boxes timed through those models, so the operand selection, the
+cascade wiring between the lanes and the result paths are timed
+(``make synth TOP=irz_block_array``). The method is described in the build and check flow document
+(Synthesis, Block array), and the cells, area and worst setup slack of each lane and of the block
+unit, with the block unit's worst paths, in the same document (Synthesis, Results).

@@ -337,23 +337,9 @@ ABORTED and BAD_DESCRIPTOR and are sampled at the end of the kill for the other 
 Implementation results
 ----------------------
 
-The figures below come from synthesis alone (``make synth TOP=irz_cmd_proc``) with the project's
-constraints, before placement.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - Value
-   * - worst setup slack at the slow corner, 2.78 ns clock, register to register
-     - +1,383 ps
-   * - area
-     - 18,646 um2, of which 5,500 um2 are the two fakeram7_256x256 macros of the rings
-
-The same report shows the recovery check of the staged reset failing by 21.4 ns. Synthesis leaves
-the reset net, which reaches every flop of the block, on a single inverter, and the net has to be
-buffered as a tree in placement. No placement of the block has been run since the reset stage was
-added.
+The cells, area and worst setup slack of ``make synth TOP=irz_cmd_proc`` are given in the build and
+check flow document (Synthesis, Results). Its layout, of its blocks and of the whole unit, is
+described in the same document (Layout, Layout results).
 
 Verification
 ------------

@@ -526,10 +526,10 @@ Flop arrays outside the wrappers are subject to the same 4,096-bit limit.
 Block array
 ~~~~~~~~~~~
 
-A block unit flattened into one netlist holds about 1.35 million cells, most of them in its 144
-lanes, and does not finish technology mapping in reasonable time. ``make synth TOP=irz_block_array``
-(or ``TOP=irz_block_unit``) therefore runs ``syn/arith/block_array.sh``, which synthesizes every
-module of the array once, from the bottom up, with ``syn/arith/config.mk``.
+A block unit flattened into one netlist, whose cells are mostly those of its 144 lanes (Results),
+does not finish technology mapping in reasonable time. ``make synth TOP=irz_block_array`` (or
+``TOP=irz_block_unit``) therefore runs ``syn/arith/block_array.sh``, which synthesizes every module
+of the array once, from the bottom up, with ``syn/arith/config.mk``.
 
 1. Each lane (``irz_fma_fp32``, ``irz_fma_fp64``, ``irz_mac_int8``) is synthesized alone and timed
    with ``syn/arith/constraint.sdc``.
@@ -545,10 +545,10 @@ module of the array once, from the bottom up, with ``syn/arith/config.mk``.
    have.
 
 The array level is the longest step. It holds the two group operand buffers (2 x 16 slots of 1,033
-bits, 33,056 flops) and, for each unit, a 32-to-1 read multiplexer of them, so the module maps to
-about 458,000 cells. Its synthesis took 10 minutes and 8.3 GB in the last run. The multiplexers
-belong to the array and its group buffer slices and not to the issue stages, so keeping
-``irz_block_issue`` as a hierarchy would not map them once for the four units.
+bits, 33,056 flops) and, for each unit, a 32-to-1 read multiplexer of them, which give most of the
+module's cells (Results). The multiplexers belong to the array and its group buffer slices and not
+to the issue stages, so keeping ``irz_block_issue`` as a hierarchy would not map them once for the
+four units.
 
 Each level reports its worst setup slack, cells and area. The area is that of the level's own
 logic. The cell count also holds one cell for each black-box instance (144 in the block unit, four
@@ -673,16 +673,16 @@ run, macros included.
      - 10,850
      - +498.8
    * - irz_block_array, without its four block units
-     - ``make synth TOP=irz_block_array``
+     - ``make synth TOP=irz_block_array`` (array level 10 minutes, 8.3 GB)
      - 458,203
      - 52,927
      - +557.6
 
-The write engine was mapped flat with the speed script, before the settings above were adopted, and
-the lanes and the block unit are mapped that way by ``syn/arith/config.mk``. The output assembler
-and the A feed were run with ``SYNTH_MEMORY_MAX_BITS=8192``, because a four-entry register array in
-each (4 x 1,089 bits in the value FIFO, 4 x 1,068 bits of held jobs in the dispatcher) is over the
-flow's 4,096-bit limit for inferred memories.
+The lanes and the block unit are mapped flat with the speed script, the flow's default, by
+``syn/arith/config.mk``. The output assembler and the A feed were run with
+``SYNTH_MEMORY_MAX_BITS=8192``, because a four-entry register array in each (4 x 1,089 bits in the
+value FIFO, 4 x 1,068 bits of held jobs in the dispatcher) is over the flow's 4,096-bit limit for
+inferred memories.
 
 In the read engine the worst path runs from ``kill_i`` through the arbiter of a return bank to the
 discard flags of the ID table. The quota counters take the client of a returned ID from the bank's
@@ -699,10 +699,11 @@ a net is not buffered before placement.
 
 In the block unit the worst path runs from the ``prod_i`` input through the FP64 operand selection
 to a lane's ``b_i``. Between lanes the worst cascade path has +1,194.8 ps (FP32) and +1,262.5 ps
-(FP64), and the worst path to ``res_o`` has +1,834.8 ps. A whole block unit holds about 1,351,600
-cells and 164,570 um2. At the array level the worst path runs from the pending members of an issue
-stage (``members_q``) through the choice of the next slot and the group buffer read multiplexer to
-``prod_i`` of the unit, whose model requires that input 1,516.4 ps before the clock edge.
+(FP64), the worst path to ``res_o`` has +1,834.8 ps, and the worst path between the unit's own flops
+has +887.0 ps. A whole block unit holds about 1,351,600 cells and 164,570 um2. At the array level
+the worst path runs from the pending members of an issue stage (``members_q``) through the choice of
+the next slot and the group buffer read multiplexer to ``prod_i`` of the unit, whose model requires
+that input 1,516.4 ps before the clock edge.
 
 In the gather cache of the SpMV path the worst path runs from a read response valid through the
 read arbitration to ``rd_grant_o``. Each of its eight groups keeps a registered copy of the directory

@@ -136,15 +136,16 @@ Weaknesses
        fails, which costs one more build whenever it happens.
    * - ``make sta-top``
      - Not run since write merging was added to the write port, so its figures are of the earlier
-       write engine. The write engine alone gains 3,850 cells and keeps +692.3 ps of setup slack
-       (``make synth TOP=irz_wr_engine``), and its boundary signals are unchanged. Before that change
-       it passed, with the top timed by parts: each part alone, then the gates of the top and of the
-       SpMV path with every part as its OpenSTA timing model (worst path between units +472.4 ps,
-       worst path overall +362.8 ps inside the read engine, at the slow corner before placement). A
-       model's setup margins ignore the slew at its inputs, so the top is optimistic where a slow
-       edge reaches a part. The kill of the SpMV path reaches the SpMV units with a 1,023 ps edge
-       from one INVx1, and a flat run of an earlier netlist gave +303.6 ps into a SpMV unit where the
-       models give +645.6 ps. Placement would buffer that net, but the top is laid out only by pieces.
+       write engine. The write engine alone meets the clock in ``make synth TOP=irz_wr_engine``
+       (build and check flow document, Synthesis, Results), and its boundary signals are unchanged.
+       Before that change it passed, with the top timed by parts: each part alone, then the gates of
+       the top and of the SpMV path with every part as its OpenSTA timing model (worst path between
+       units +472.4 ps, worst path overall +362.8 ps inside the read engine, at the slow corner
+       before placement). A model's setup margins ignore the slew at its inputs, so the top is
+       optimistic where a slow edge reaches a part. The kill of the SpMV path reaches the SpMV units
+       with a 1,023 ps edge from one INVx1, and a flat run of an earlier netlist gave +303.6 ps into
+       a SpMV unit where the models give +645.6 ps. Placement would buffer that net, but the top is
+       laid out only by pieces.
    * - Paths through a unit between two others
      - The rule that no combinational path runs from one unit through another to a third was checked
        once per unit, when the boundary registers were added, by listing each unit's combinational

@@ -803,27 +803,8 @@ Assertions
 Timing
 ~~~~~~
 
-``make synth TOP=irz_scale`` synthesizes the scaling stage, with its SpMV side, alone with the stock
-flow on ASAP7 and times the netlist at the slow corner with a 2,780 ps clock, without placement. The
-shared stage has not been synthesized yet. The table gives the last run of the SPMM output unit
-before its lanes moved into the stage, when ``irz_spmm_out`` held the same 40 lanes, the old C
-walkers and the output queues.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - Result
-   * - cells
-     - 1,079,981, of which 32 are ``fakeregfile_64x64``
-   * - area
-     - 133,700 um2
-   * - worst setup slack
-     - 433 ps
-
-The 40 FMA lanes held about two thirds of the cells (12,058 per binary32 lane and about 41,000 per
-binary64 lane), and the four output queues about 73,000. The worst path ran from ``cblk_i`` through the
-issue decision to the fill counter of an old C buffer.
+``make synth TOP=irz_scale`` synthesizes the scaling stage, with its SpMV side, alone. Its cells,
+area and worst setup slack are given in the build and check flow document (Synthesis, Results).
 
 Verification
 ~~~~~~~~~~~~

@@ -298,4 +298,6 @@ Measured results
      - 2 to 8 cycles
 
 The rate from the first write includes the start of the stream, where early bursts meet the latency
-jitter in turn. The unit has not been synthesized or run at the top level.
+jitter in turn. DOT and AXPY also run at the top level, whose figures the README gives with the
+``make perf`` cases that measure them. The unit's synthesis results are given in the build and check
+flow document (Synthesis, Results).

@@ -158,30 +158,9 @@ out around its largest children, which are laid out first and placed in the unit
 their abstracts, so that the unit's own logic is placed and routed with them. A block can hold
 blocks of its own, and each level routes one layer higher, from M6 for a run without blocks to M9 for
 the top, whose own run holds its glue alone with the units' links as ports. Smaller RAM sizes are
-not used, because a RAM of 4,096 bits or less becomes flops and the unit grows. The plan, with cells
-from synthesis at that configuration (doc/flow.rst, Layout):
-
-| unit | cells | blocks (instances, cells each) | cells of its own run | route |
-|---|---|---|---|---|
-| `irz_spgemm_top`, own logic | 3,911 | none, the units are cut out and their links are ports (`UNIT=glue`) | 3,894 | whole, without the units |
-| `irz_spmv_path`, own logic | 9,370 | `spmv_unit` (4), `spmv_gather`, `scale` | about 10,300 with the row dispatch | waits for the scaling stage |
-| `irz_spmm_src` | 29,038 | - | 29,038 | whole |
-| `irz_out_asm` | 51,538 | `out_value_queue` (20,143) | 30,914 | blocks |
-| `irz_wr_engine` | 62,894 | `wr_engine_port` (2, 20,959) | 20,976 | blocks |
-| `irz_spmv_unit` | 84,826 | `spmv_idx_buf` (21,439), `spmv_unit_issue` (27,714) | 35,673 | blocks |
-| `irz_cmd_proc` | 106,699 | `cmd_queue` (16, 2,664), `cmd_check` (40,287) | 23,739 | blocks |
-| `irz_spmm_gather` | 115,761 | `spmm_gather_pack_row` (4, 10,677), `spmm_gather_pack_emit` (12,402), `spmm_gather_addr` (22,205) | 38,428 | blocks |
-| `irz_bcache` | 116,307 | `bcache_tags` (25,860), `bcache_deliver` (20,571), `bcache_data` (34,639) | 35,913 | blocks |
-| `irz_gemm_feed` | 116,435 | `gemm_feed_job_queue` (4, 13,179), `gemm_feed_member` (27,709) | 36,010 | blocks |
-| `irz_spmv_gather` | 265,664 | `spmv_gather_bank` (16, `irz_ram_sp` of 16 x 128 bits in flops, 11,755), `spmv_gather_group` (2, 19,095) | 39,389 | blocks |
-| `irz_meta_fetch` | 337,200 | `gemm_scan_win` (5,385), `gemm_scan_req` (5,431), `gemm_scan_tag` (8,180), `gemm_scan_walk` (14,032), `gemm_scan_idx` (20,390), `gemm_scan_bfetch_rowptr` (26,574), `gemm_scan_bfetch_colidx` (22,807), `gemm_scan_bfetch_fill` (23,580), `gemm_merge_load` (5,210), `gemm_merge_out` (11,508), `gemm_merge_walk` (28,952), `gemm_merge_rows` (33,088), `gemm_merge_emit` (18,854), `meta_rowptr` (2, 34,698), `meta_colidx` (21,548) | 21,878 | blocks |
-| `irz_convert` | 436,359 | `convert_bcsr_lane` (4, 32,096), `convert_bcsr_rowptr` (38,072), `convert_bcsr_merge` (11,980), `convert_bcsr_write` (30,735), `convert_bcsr_wport` (2, 35,379), `convert_csr_pack` (3, 16,368), `convert_csr_core` (36,732), `meta_rowptr` (35,000) | 35,593 | blocks |
-| `irz_block_array`, without its block units | 450,652 | `block_unit` (4), `block_issue` (4, 10,722), `block_group_slice` (16, 23,871) | 25,852 | waits for the block unit, which holds blocks of its own |
-| `irz_rd_engine` | 523,037 | `rd_engine_port` (4, 16,341), `rd_engine_client` (20, 22,114) | 15,397 with the 20 order FIFOs | blocks |
-| `irz_vec_unit` | 585,544 | `fma_fp32` (16, 12,126), `fma_fp64` (8, 38,047), `vec_dot` (10,778), `vec_int8_lane` (16, 3,409) | 21,871 with the lane group | blocks |
-| `irz_accum` | 920,916 | `accum_ram` (32, `irz_ram_1r1w` of 8 x 512 bits in flops, 24,233), `accum_unit` (4, 25,087), `accum_drain` (23,477) | 22,146 | blocks |
-| `irz_scale` | about 1,104,000 | `fma_fp32` (32, 12,126), `fma_fp64` (8, 38,047), `scale_int8` (16, 9,214), `spmm_out_pack_row` (4, 29,097), `spmm_out_read_c_row` (4, 15,579), `spmm_out_read_c_walk` (10,191), `spmv_scale` (9,860), `spmv_ywrite` (31,754) | 33,843 | blocks |
-| `irz_block_unit` (one of four) | 1,578,746 | `fma_fp32` (64, 12,126), `fma_fp64` (16, 38,047), `mac_int8` (64, 1,646), `block_stage_delay` (6, 9,593) | 31,178 | blocks |
+not used, because a RAM of 4,096 bits or less becomes flops and the unit grows. The plan, with the
+cells of each unit and block from synthesis at that configuration, is given in doc/flow.rst (Layout,
+Plan).
 
 Every run of the plan is now within the limit. The block array and the SpMV path place blocks that
 hold blocks and have no run in the plan yet (doc/known_issues.rst). syn/pnr_table.py reads the
