@@ -574,9 +574,9 @@ run, macros included.
      - Worst setup slack (ps)
    * - irz_cmd_proc
      - ``make synth TOP=irz_cmd_proc``
-     - 106,055
-     - 18,479
-     - +1,351.9
+     - 106,699
+     - 18,646
+     - +1,383.3
    * - irz_rd_engine
      - ``make synth TOP=irz_rd_engine``
      - 736,046
@@ -589,19 +589,19 @@ run, macros included.
      - +692.3
    * - irz_meta_fetch
      - ``make synth TOP=irz_meta_fetch``
-     - 339,872
-     - 73,063
-     - +475.9
+     - 356,302
+     - 75,369
+     - +880.8
    * - irz_bcache
      - ``make synth TOP=irz_bcache``
-     - 295,084
-     - 126,454
-     - +199.2
+     - 280,847
+     - 125,606
+     - +512.9
    * - irz_gemm_feed
      - ``make synth TOP=irz_gemm_feed``
-     - 109,655
-     - 38,091
-     - +1,222.2
+     - 116,567
+     - 39,264
+     - +1,319.3
    * - irz_accum
      - ``make synth TOP=irz_accum``
      - 183,825
@@ -609,29 +609,29 @@ run, macros included.
      - +1,050.5
    * - irz_out_asm
      - ``make synth TOP=irz_out_asm``
-     - 44,419
-     - 6,705
-     - +1,383.7
+     - 51,538
+     - 7,739
+     - +1,562.1
    * - irz_convert (both directions)
      - ``make synth TOP=irz_convert``
      - 436,430
      - 79,600
      - +1,466.8
    * - irz_scale, with its 40 lanes, the SPMM output packer and the old C reader
-     - ``make synth TOP=irz_scale`` (69 minutes)
-     - 1,135,471
-     - 141,650
-     - +252.0
+     - ``make synth TOP=irz_scale`` (19 minutes)
+     - 1,134,202
+     - 141,176
+     - +328.1
    * - irz_spmv_unit
      - ``make synth TOP=irz_spmv_unit``
-     - 181,358
-     - 55,320
-     - +221.5
+     - 184,566
+     - 55,640
+     - +262.3
    * - irz_spmv_gather
-     - ``make synth TOP=irz_spmv_gather`` (24 minutes)
-     - 724,692
-     - 103,006
-     - +174.6
+     - ``make synth TOP=irz_spmv_gather`` (9 minutes)
+     - 724,877
+     - 103,017
+     - +297.2
    * - irz_spmv_dispatch
      - ``make synth TOP=irz_spmv_dispatch``
      - 2,116
@@ -639,19 +639,19 @@ run, macros included.
      - +394.3
    * - irz_spmm_src
      - ``make synth TOP=irz_spmm_src``
-     - 28,535
-     - 5,876
-     - +1,369.9
+     - 40,338
+     - 8,002
+     - +1,459.4
    * - irz_spmm_gather
      - ``make synth TOP=irz_spmm_gather``
-     - 103,227
-     - 13,376
-     - +1,296.4
+     - 112,426
+     - 15,080
+     - +1,315.4
    * - irz_vec_unit
      - ``make synth TOP=irz_vec_unit``
-     - 617,548
-     - 72,683
-     - +1,156.2
+     - 612,007
+     - 72,522
+     - +1,217.7
    * - irz_fma_fp32
      - ``make synth TOP=irz_block_array``
      - 10,096
@@ -673,47 +673,43 @@ run, macros included.
      - 10,850
      - +498.8
    * - irz_block_array, without its four block units
-     - ``make synth TOP=irz_block_array`` (array level 10 minutes, 8.3 GB)
+     - ``make synth TOP=irz_block_array`` (13 minutes, the array level 8 minutes and 8.3 GB)
      - 458,203
      - 52,927
      - +557.6
 
 The lanes and the block unit are mapped flat with the speed script, the flow's default, by
-``syn/arith/config.mk``. The output assembler and the A feed were run with
-``SYNTH_MEMORY_MAX_BITS=8192``, because a four-entry register array in each (4 x 1,089 bits in the
-value FIFO, 4 x 1,068 bits of held jobs in the dispatcher) is over the flow's 4,096-bit limit for
-inferred memories.
+``syn/arith/config.mk``. The output assembler is run with ``SYNTH_MEMORY_MAX_BITS=8192``, because
+the four-entry FIFO of its value queue (4 x 1,089 bits) is over the flow's 4,096-bit limit for
+inferred memories. Every row of the table comes from a run of the same RTL.
 
-In the read engine the worst path runs from ``kill_i`` through the arbiter of a return bank to the
-discard flags of the ID table. The quota counters take the client of a returned ID from the bank's
-grant, because a lookup of the owner table by the returned ID did not fit in the cycle. In the
-metadata fetcher the worst path ends at an address pin of the k-merge payload RAM, whose net drives
-the address pins of many regfile macros and is not buffered before placement. In the B cache the
-worst path is combinational from ``cmd_start_i`` to ``fill_rd_rsp_ready_o``, and the path from the
-tag RAMs through the next-use search to the decision stage has +1,357.1 ps.
+In the read engine the worst path stays inside a port: it runs from the ID of the registered R beat
+through the ID table (slot, beat count and burst length of that ID) to the done flag of the beat's
+reorder slot. In the metadata fetcher the worst path runs from the fill row of the k-merge row
+queues to a read address pin of their key RAM, whose net drives the address pins of many regfile
+macros and is not buffered before placement. In the B cache the worst path runs from the read
+pointer of the pin queue's output stage through the delivery walk and the data banks to
+``fill_rd_rsp_ready_o``.
 
 In the accumulator the worst path runs from the FP64 mode flag through the panel width and the drain
-slot selection to a read address pin of a RAM macro. The write address of each RAM is gated with that RAM's write
-enable, so that no single net drives the write address pins of all 64 macros of a unit, because such
-a net is not buffered before placement.
+slot selection to a read address pin of a RAM macro. The write address of each RAM is gated with
+that RAM's write enable, so that no single net drives the write address pins of all 64 macros of a
+unit, because such a net is not buffered before placement.
 
 In the block unit the worst path runs from the ``prod_i`` input through the FP64 operand selection
-to a lane's ``b_i``. Between lanes the worst cascade path has +1,194.8 ps (FP32) and +1,262.5 ps
-(FP64), the worst path to ``res_o`` has +1,834.8 ps, and the worst path between the unit's own flops
-has +887.0 ps. A whole block unit holds about 1,351,600 cells and 164,570 um2. At the array level
-the worst path runs from the pending members of an issue stage (``members_q``) through the choice of
-the next slot and the group buffer read multiplexer to ``prod_i`` of the unit, whose model requires
-that input 1,516.4 ps before the clock edge.
+to a lane's ``b_i``. A whole block unit holds about 1,351,600 cells and 164,570 um2. At the array
+level the worst path runs from the pending members of an issue stage (``members_q``) through the
+choice of the next slot and the group buffer read multiplexer to ``prod_i`` of the unit, whose model
+requires that input 1,516.4 ps before the clock edge.
 
-In the gather cache of the SpMV path the worst path runs from a read response valid through the
-read arbitration to ``rd_grant_o``. Each of its eight groups keeps a registered copy of the directory
-events that fall in it, so that no flop drives all 128 sets, because such a net is not buffered
-before placement. The first run with those copies missed by 73.9 ps on a path from the clear through
-the fill bank write enable into the read arbitration, which now takes the fill from the response
-valids alone.
+In the gather cache of the SpMV path the worst path runs from the line of a lookup
+(``look_line_i``) through the set read and the tag compare to the slot returned in the same cycle
+(``look_slot_o``). Each of its eight groups keeps a registered copy of the directory events that
+fall in it, so that no flop drives all 128 sets, because such a net is not buffered before
+placement.
 
 The units above, with four SpMV units, four block units and the array level, sum to about
-11,510,000 cells and 1,841,000 um2. The SpMV path is taken by its modules, and its own logic (two
+11,554,000 cells and 1,849,000 um2. The SpMV path is taken by its modules, and its own logic (two
 round-robin arbiters and the connections) has no run of its own.
 
 Timing of the whole top

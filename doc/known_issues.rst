@@ -116,11 +116,9 @@ Weaknesses
    * - B cache size in flops
      - The valid and filled bits, pin counts and recency matrices are about 15,800 flops at the
        default size. Tags and keys are in RAM macros.
-   * - Output assembler and dispatcher flop arrays
+   * - Output assembler flop array
      - The output assembler holds a four-entry flop array just over the flow's 4,096-bit memory
-       limit (the value queue, 4 x 1,089), so its synthesis runs raise the limit to 8,192 bits. The
-       full-size figure of the A feed was taken with the same limit, before the held jobs of the
-       dispatcher (4 x 1,068) were split into one job queue per block unit.
+       limit (the value queue, 4 x 1,089), so its synthesis runs raise the limit to 8,192 bits.
    * - Unit tests of the SpGEMM units
      - The row scan, k-merge, B cache and dispatcher testbenches compare against references written
        in the testbenches, and the dispatcher's bench uses a model of the block array. Only the
