@@ -765,7 +765,7 @@ as a crossing.
 Because the margins ignore the input slew, the top is optimistic where a slow edge reaches a model
 input, and step 3 reports the slowest such edge, leaving out the reset inputs. Before placement that
 is an unbuffered net of high fanout. The kill of the SpMV path reaches the clear inputs of the SpMV
-units and of the gather from one INVx1 with a 1,023 ps edge. A flat run of the whole netlist,
+units and of the gather with an edge of about 1,080 ps (Results). A flat run of the whole netlist,
 synthesized from an earlier commit, gave +303.6 ps from that kill flop to the staging of a SpMV
 unit, against +645.6 ps from the models to the same unit. Placement would buffer such a net, but
 the top is laid out only by pieces, so no layout times it.
@@ -783,11 +783,12 @@ the reset stages as false paths. The layout buffers that net and times it with t
 Results
 ~~~~~~~
 
-The last run took the parts from a synthesis of the present RTL (5,216,369 cells, 35 minutes with
-``GATE_SYNTH_JOBS=2``, 2.7 GB in the largest Yosys run) and the block array from its own synthesis
-(14 minutes, 7.5 GB in ABC). With ``STA_REUSE=1`` and ``STA_JOBS=3`` the target then took 14 minutes,
-and the largest OpenSTA run (``irz_accum``) held 3.2 GB. Most of the time of the large parts goes into
-``write_timing_model``, which searches from every input bit alone. The target printed ``PASS``.
+The last run synthesized the parts of the present RTL (5,200,062 cells, 20 minutes with
+``GATE_SYNTH_JOBS=3``, 2.7 GB in the largest Yosys run) and took the block array from the netlists
+of ``make synth TOP=irz_block_array`` with ``STA_REUSE=1``. With ``STA_JOBS=3`` the timing then took
+11 minutes, 31 minutes in all, and the largest OpenSTA run (``irz_accum``) held 3.2 GB. Most of the
+time of the large parts goes into ``write_timing_model``, which searches from every input bit alone.
+The target printed ``PASS``.
 
 .. list-table::
    :header-rows: 1
@@ -798,100 +799,105 @@ and the largest OpenSTA run (``irz_accum``) held 3.2 GB. Most of the time of the
      - Run time (s)
      - Peak memory (MB)
    * - ``irz_rd_engine``
-     - +362.8
-     - ``kill_q`` to ``slot_busy_q[0]`` of read port 2
-     - 57
-     - 1,779
+     - +383.7
+     - ``kill_q`` to ``slot_busy_q[2]`` of read port 0
+     - 47
+     - 1,774
+   * - ``irz_gate_top`` and ``irz_spmv_path`` with the models
+     - +413.4
+     - ``cblk_ready_o`` of ``u_spmv_path.u_scale`` to ``cblk_ready_i`` of ``u_accum``
+     - 15
+     - 696
    * - ``irz_block_unit`` (block array level)
-     - +407.5
+     - +498.8
      - ``prod_i[17]`` to the FP64 lane model of k-stage 0
      -
      -
-   * - ``irz_gate_top`` and ``irz_spmv_path`` with the models
-     - +472.4
-     - ``beat_ready_o[0]`` of ``u_wr_engine`` to ``wr_ready_i`` of ``u_spmv_path.u_scale``
-     - 19
-     - 696
-   * - ``irz_meta_fetch``
-     - +505.6
-     - group FIFO read pointer of the merge to a payload RAM read address
-     - 46
-     - 1,124
-   * - ``irz_bcache``
-     - +520.4
-     - command register to ``fill_rd_rsp_ready_o[1]``
-     - 48
-     - 626
    * - ``irz_block_array`` (block array level)
-     - +568.6
-     - job members of issue stage 3 to the block unit model of unit 3
+     - +557.6
+     - job members of issue stage 0 to the block unit model of unit 0
      -
      -
    * - ``irz_scale``
-     - +613.0
+     - +566.6
      - output FIFO read pointer to ``read_addr_q[1]`` of the SpMV output
-     - 179
-     - 3,076
+     - 156
+     - 3,025
+   * - ``irz_bcache``
+     - +603.7
+     - command register to ``fill_rd_rsp_ready_o[0]``
+     - 17
+     - 563
    * - ``irz_spmv_gather``
-     - +657.0
-     - ``look_line_i[66]`` to ``look_slot_o[14]``
-     - 373
-     - 1,057
+     - +605.6
+     - ``look_line_i[66]`` to ``look_slot_o[6]``
+     - 226
+     - 1,058
+   * - ``irz_spmv_unit_3``
+     - +666.9
+     - ``a_rsp_valid_i`` to the staging (``arrived_o[33]``)
+     - 15
+     - 431
    * - ``irz_spmv_unit_2``
      - +685.9
      - ``a_rsp_valid_i`` to the staging (``arrived_o[20]``)
-     - 21
+     - 15
      - 431
    * - ``irz_spmv_unit_1``
-     - +706.7
+     - +706.8
      - ``clear_i`` to the staging (``arrived_o[84]``)
-     - 23
+     - 15
+     - 430
+   * - ``irz_spmv_unit_0``
+     - +738.0
+     - ``a_rsp_valid_i`` to the staging (``arrived_o[98]``)
+     - 15
      - 431
    * - ``irz_wr_engine``
-     - +750.7
-     - write pointer of port 0 to ``beat_ready_o[0]``
-     - 17
-     - 380
-   * - ``irz_spmv_unit_0``
-     - +759.8
-     - ``clear_i`` to the staging (``arrived_o[84]``)
-     - 23
-     - 431
-   * - ``irz_spmv_unit_3``
-     - +1,087.7
-     - ``assign_row_i[35]`` to the staging (``left_q[29]``)
-     - 32
-     - 431
+     - +759.2
+     - write pointer of port 1 to ``beat_ready_o[0]``
+     - 13
+     - 385
+   * - ``irz_meta_fetch``
+     - +848.7
+     - command register to ``c_last_beat_q`` of the B fetch's column index stage
+     - 28
+     - 1,125
    * - ``irz_vec_unit``
-     - +1,184.4
-     - ``rd_rsp_i[525]`` to an FP32 lane
-     - 227
-     - 1,838
+     - +1,179.8
+     - element type register to an FP64 lane
+     - 199
+     - 1,857
    * - ``irz_fma_fp64`` (block array level)
      - +1,230.0
      - ``c_i[53]`` to the alignment register
      -
      -
    * - ``irz_gemm_feed``
-     - +1,250.7
+     - +1,238.6
      - member FIFO read pointer to an A buffer RAM address
-     - 26
+     - 13
      - 545
    * - ``irz_accum``
-     - +1,254.3
-     - ``drain_half_q`` to a bank read register
-     - 554
-     - 3,188
-   * - ``irz_spmm_gather``
-     - +1,295.7
-     - ``breq_i[52]`` to the address product
-     - 49
-     - 487
+     - +1,260.6
+     - drain word register to a bank read register
+     - 380
+     - 3,206
    * - ``irz_spmm_src``
      - +1,301.8
      - ``breq_ready_i`` to the beat buffer read address
-     - 8
+     - 5
      - 239
+   * - ``irz_spmm_gather``
+     - +1,306.8
+     - ``breq_i[57]`` to the address product
+     - 14
+     - 487
+   * - ``irz_convert``
+     - +1,354.2
+     - kill of the command register to the credit count of a lane's index walk
+     - 34
+     - 1,392
    * - ``irz_fma_fp32`` (block array level)
      - +1,382.6
      - ``c_i[25]`` to the alignment register
@@ -900,17 +906,12 @@ and the largest OpenSTA run (``irz_accum``) held 3.2 GB. Most of the time of the
    * - ``irz_cmd_proc``
      - +1,383.3
      - head pointer of queue 4 to the in-flight count of queue 1
-     - 24
+     - 9
      - 442
-   * - ``irz_convert``
-     - +1,420.6
-     - emit queue read pointer to the index buffer count
-     - 39
-     - 1,376
    * - ``irz_out_asm``
-     - +1,560.3
+     - +1,562.1
      - ``cblk_i[1]`` to ``cblk_ready_o``
-     - 10
+     - 9
      - 327
    * - ``irz_mac_int8`` (block array level)
      - +1,911.0
@@ -919,10 +920,10 @@ and the largest OpenSTA run (``irz_accum``) held 3.2 GB. Most of the time of the
      -
 
 The block array levels are timed by ``syn/arith/block_array.sh``, whose run time and memory are given
-in the Block array section. The worst path between units is the path of step 3, from the write
-engine's beat ready of port 0 to the scale stage of the SpMV path, at +472.4 ps. The worst path overall
-is inside the read engine, at +362.8 ps. No slack is negative. The slowest edge at a model input was
-1,023.4 ps, on the kill of the SpMV path at the clear of the SpMV gather.
+in the Synthesis section. The worst path between units is the path of step 3, from the block ready
+of the scale stage of the SpMV path to the accumulator, at +413.4 ps. The worst path overall is
+inside the read engine, at +383.7 ps. No slack is negative. The slowest edge at a model input was
+1,081.7 ps, on the kill of the SpMV path at the clear of the SpMV gather.
 
 Layout
 ------

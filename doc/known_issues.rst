@@ -133,17 +133,14 @@ Weaknesses
        test runner therefore builds the top a second time from an empty folder when the first build
        fails, which costs one more build whenever it happens.
    * - ``make sta-top``
-     - Not run since write merging was added to the write port, so its figures are of the earlier
-       write engine. The write engine alone meets the clock in ``make synth TOP=irz_wr_engine``
-       (build and check flow document, Synthesis, Results), and its boundary signals are unchanged.
-       Before that change it passed, with the top timed by parts: each part alone, then the gates of
-       the top and of the SpMV path with every part as its OpenSTA timing model (worst path between
-       units +472.4 ps, worst path overall +362.8 ps inside the read engine, at the slow corner
-       before placement). A model's setup margins ignore the slew at its inputs, so the top is
-       optimistic where a slow edge reaches a part. The kill of the SpMV path reaches the SpMV units
-       with a 1,023 ps edge from one INVx1, and a flat run of an earlier netlist gave +303.6 ps into
-       a SpMV unit where the models give +645.6 ps. Placement would buffer that net, but the top is
-       laid out only by pieces.
+     - The top is timed by parts: each part alone, then the gates of the top and of the SpMV path
+       with every part as its OpenSTA timing model (worst path between units +413.4 ps, worst path
+       overall +383.7 ps inside the read engine, at the slow corner before placement). A model's
+       setup margins ignore the slew at its inputs, so the top is optimistic where a slow edge
+       reaches a part. The kill of the SpMV path reaches the SpMV units and the gather with an edge
+       of about 1,080 ps, and a flat run of an earlier netlist gave +303.6 ps into a SpMV unit where
+       the models give +645.6 ps. Placement would buffer that net, but the top is laid out only by
+       pieces.
    * - Paths through a unit between two others
      - The rule that no combinational path runs from one unit through another to a third was checked
        once per unit, when the boundary registers were added, by listing each unit's combinational
@@ -153,14 +150,14 @@ Weaknesses
        does not name them as crossings, so a later change could add one unseen.
    * - Kill to valid inside the SpMV path
      - ``make sta-top`` found a combinational path from the SpMV path's registered kill through a
-       SpMV unit (``kill_i`` to ``xrd_valid_o``) into the gather cache, at +571.0 ps before
-       placement. It stays inside the SpMV path, so it does not cross a unit of the top, but the
-       valid of that link depends on the kill of the same cycle.
+       SpMV unit (``kill_i`` to ``xrd_valid_o``) into the gather cache. It stays inside the SpMV
+       path, so it does not cross a unit of the top, but the valid of that link depends on the kill
+       of the same cycle.
    * - CI run time
-     - ``.ci/run`` in a fresh clone on two cores (``taskset -c 0,1``, ``TEST_JOBS=2``) took 59
-       minutes on the present RTL and tests, within the limit of 100: lint 2, test 42, coverage 0,
-       mutants 12 and formal 3, with ``elab`` beside them. The write engine proof ``wr_engine`` took
-       129 s of its 240 s time-out at a load of about 10, the closest of any proof to its limit. On
+     - ``.ci/run`` in a fresh clone on two cores (``taskset -c 0,1``, ``TEST_JOBS=2``) took 49
+       minutes on the present RTL and tests, within the limit of 100: lint 2, test 34, coverage 0,
+       mutants 10 and formal 3, with ``elab`` beside them. The write engine proof ``wr_engine`` took
+       107 s of its 240 s time-out, the closest of any proof to its limit. On
        eight cores it took 22 minutes at a commit before write merging, within the 30-minute aim, and
        has not been run there since. The top-level build with coverage is the longest step of
        ``make test``.

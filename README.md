@@ -137,9 +137,9 @@ cycles after their request and no stalls.
 | formal, read engine: no ID reused while owed, per-client order, beats to the right client | bounded, 13 cycles, 43 s; ID table and reorder slots full (cycle 5), 2-beat client output queue full (11), an ID, a slot and the queue's first entry reused (12); the return bound cannot fail within the depth | | `make formal` (proofs `rd_engine`, `rd_engine_reach`) |
 | formal, write engine: AW form, merged AWs of one granule and region with records alone, open burst closed within the merge hold, W count, order and line, kill and idle | bounded, 14 cycles, 129 s (reach run 10 s); AXI burst of two client bursts (5), AW queue full (6), burst closed by the hold and record sent (7), burst slots, 4-beat staging buffer and W queue full and AXI burst of three client bursts (8), AW and W queues wrapped (9), B tag queue full (10), W beat read past the staging wrap (13) | | `make formal` (proofs `wr_engine`, `wr_engine_reach`) |
 | formal, write engine: every strobed byte inside its region | bounded, 10 cycles, 55 s; reaches every state above except the W beat read past the staging wrap | | `make formal` (proof `wr_engine_region`) |
-| `.ci/run` (lint, elab, test, coverage, mutants, formal) in a fresh clone with an empty HOME, `taskset -c 0,1` and `TEST_JOBS=2` | 59 minutes (lint 2, test 42, coverage 0, mutants 12, formal 3, elab beside them), 789 checks passed and 0 failed, while two layouts and `make regress` ran on the other six cores; 72 GB of disk free at its start; measured on the present RTL and tests, before the last document changes | 100 minutes on two cores | `.ci/run` |
+| `.ci/run` (lint, elab, test, coverage, mutants, formal) in a fresh clone with an empty HOME, `taskset -c 0,1` and `TEST_JOBS=2` | 49 minutes (lint 2, test 34, coverage 0, mutants 10, formal 3, elab beside them), 789 checks passed and 0 failed, while `make sta-top` and `make gate-synth` ran on the other six cores; measured on the present RTL and tests, before the last document changes | 100 minutes on two cores | `.ci/run` |
 | `.ci/run` in a fresh clone with an empty HOME on eight cores (`TEST_JOBS` = 6) | 22 minutes (lint 1, test 13, coverage 0, mutants 6, formal 2, elab beside them), 782 checks passed and 0 failed, while a layout ran on three of the cores; 32 GB of disk free at its start; measured before write merging and not run since | aim of 30 minutes on eight cores | `.ci/run` |
-| timing of the whole top at `IrzTestCfg` across its units (each synthesized part timed alone and then as an OpenSTA timing model under the gates of the top, block array as its model, slow corner, 2.78 ns, layout SDC, before placement) | run before write merging was added to the write port, not since: worst path between units +472.4 ps, from the write engine (`beat_ready_o[0]`) to the scale stage of the SpMV path (`wr_ready_i`); worst path overall +362.8 ps, inside the read engine; worst part of the block array +407.5 ps (block unit); 14 minutes with `STA_REUSE=1 STA_JOBS=3` after 35 minutes of part synthesis, 3.2 GB in the largest OpenSTA run; the models ignore input slew, so nets with slow edges read optimistic (doc/known_issues.rst) | no negative slack | `make sta-top` |
+| timing of the whole top at `IrzTestCfg` across its units (each synthesized part timed alone and then as an OpenSTA timing model under the gates of the top, block array as its model, slow corner, 2.78 ns, layout SDC, before placement) | worst path between units +413.4 ps, from the scale stage of the SpMV path (`cblk_ready_o`) to the accumulator (`cblk_ready_i`); worst path overall +383.7 ps, inside the read engine; worst part of the block array +498.8 ps (block unit); 31 minutes with `STA_REUSE=1 STA_JOBS=3 GATE_SYNTH_JOBS=3`, 20 of them part synthesis, 3.2 GB in the largest OpenSTA run; the models ignore input slew, so nets with slow edges read optimistic (doc/known_issues.rst) | no negative slack | `make sta-top` |
 | read engine, beats per cycle per port at 300 + 100 cycles latency | 1.00 on each port | 1 | `make test-unit UNIT=rd_engine` (test `rd_rate_default_cfg`) |
 | write engine, beats per cycle per port, 4-beat bursts | 1.00 on each port | 1 | `make test-unit UNIT=wr_engine` (test `wr_throughput_burst4`) |
 | write engine, beats per cycle per port, back-to-back single-beat bursts merged by the port, B after 300 to 400 cycles | 0.999 to 1.000 | 1 | `make test-unit UNIT=wr_engine` (test `wr_throughput_merge_single_beat`) |
