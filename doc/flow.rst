@@ -1766,7 +1766,7 @@ Synthesis by parts
 ``dv/gate/synth.sh`` synthesizes the netlist in parts, with ``syn/config.mk`` and the flow's own
 synthesis script. One Yosys run maps its modules one after another on one core, and the slang
 frontend gives every instance a module of its own (about 1,150 in ``irz_gate_top``). The parts below
-took 4,187 s of CPU time together, and the longest (``irz_scale``) 1,360 s, so parts that run side by
+took 3,419 s of CPU time together, and the longest (``irz_scale``) 1,099 s, so parts that run side by
 side finish in a fraction of the time of one run of the whole top.
 
 The flow first reads ``irz_gate_top`` once with ``SYNTH_BLACKBOXES = irz_block_array``.
@@ -1788,115 +1788,114 @@ time fails the target.
      - Wall time (s)
    * - ``irz_scale``
      - ``u_spmv_path.u_scale``
-     - 1,115,900
-     - 1,360
-     - 2,591
+     - 1,108,701
+     - 1,099
+     - 1,066
    * - ``irz_vec_unit``
      - ``u_vec_unit``
-     - 617,543
-     - 782
-     - 1,459
+     - 614,619
+     - 629
+     - 608
    * - ``irz_rd_engine``
      - ``u_rd_engine``
-     - 521,868
-     - 342
-     - 745
-   * - ``irz_convert``
-     - ``u_convert``
-     - 425,035
-     - 332
-     - 526
+     - 523,813
+     - 314
+     - 313
    * - ``irz_accum``
      - ``u_accum``
      - 921,128
-     - 308
-     - 566
+     - 257
+     - 252
+   * - ``irz_convert``
+     - ``u_convert``
+     - 432,975
+     - 248
+     - 246
    * - ``irz_meta_fetch``
      - ``u_meta_fetch``
-     - 340,101
-     - 281
-     - 453
+     - 337,120
+     - 202
+     - 199
    * - ``irz_cmd_proc``
      - ``u_cmd_proc``
      - 106,699
-     - 133
-     - 181
+     - 113
+     - 110
    * - ``irz_spmv_gather``
      - ``u_spmv_path.u_gather``
-     - 267,359
-     - 111
-     - 162
+     - 267,522
+     - 95
+     - 94
    * - ``irz_bcache``
      - ``u_bcache``
-     - 136,545
-     - 75
-     - 134
-   * - ``irz_spmm_gather``
-     - ``u_spmm_gather``
-     - 115,719
-     - 63
-     - 109
+     - 135,513
+     - 65
+     - 66
    * - ``irz_gemm_feed``
      - ``u_gemm_feed``
-     - 116,430
-     - 63
-     - 110
-   * - ``irz_spmv_unit_2``
-     - ``u_spmv_path.gen_unit[2].u_unit``
-     - 89,378
-     - 61
-     - 95
-   * - ``irz_spmv_unit_0``
-     - ``u_spmv_path.gen_unit[0].u_unit``
-     - 89,398
-     - 60
-     - 88
-   * - ``irz_spmv_unit_1``
-     - ``u_spmv_path.gen_unit[1].u_unit``
-     - 89,620
+     - 116,425
+     - 58
      - 59
-     - 91
+   * - ``irz_spmm_gather``
+     - ``u_spmm_gather``
+     - 115,730
+     - 56
+     - 56
    * - ``irz_spmv_unit_3``
      - ``u_spmv_path.gen_unit[3].u_unit``
-     - 89,637
-     - 59
-     - 98
+     - 89,324
+     - 53
+     - 54
+   * - ``irz_spmv_unit_2``
+     - ``u_spmv_path.gen_unit[2].u_unit``
+     - 89,552
+     - 51
+     - 53
+   * - ``irz_spmv_unit_1``
+     - ``u_spmv_path.gen_unit[1].u_unit``
+     - 89,398
+     - 49
+     - 50
+   * - ``irz_spmv_unit_0``
+     - ``u_spmv_path.gen_unit[0].u_unit``
+     - 89,556
+     - 47
+     - 48
    * - ``irz_wr_engine``
      - ``u_wr_engine``
-     - 66,867
-     - 37
-     - 69
+     - 68,611
+     - 34
+     - 35
    * - ``irz_out_asm``
      - ``u_out_asm``
      - 51,057
-     - 28
-     - 63
+     - 21
+     - 22
    * - ``irz_spmm_src``
      - ``u_spmm_src``
      - 29,038
-     - 21
-     - 47
+     - 17
+     - 18
    * - ``irz_gate_top``
      - the top, its reset synchronizer and glue
      - 3,911
      - 6
-     - 12
+     - 7
    * - ``irz_spmv_path``
      - ``u_spmv_path`` around its parts
      - 9,370
-     - 6
-     - 13
+     - 5
+     - 7
    * - all parts
      -
-     - 5,202,603
-     - 4,187
-     - 3,849 (whole script)
+     - 5,200,062
+     - 3,419
+     - 1,155 (whole script)
 
 The cells count standard cells and macros, without the block array. The CPU time is that of the
 Yosys run of the part, and the wall time runs from the copy of the part to the end of its
-synthesis. The run used ``GATE_SYNTH_JOBS=2`` and shared the machine with two layouts and with
-Verilator builds, so the Yosys runs had about half a core each. The largest Yosys run
-(``irz_scale``) peaked at 2.7 GB.
+synthesis. The run used ``GATE_SYNTH_JOBS=3`` on six cores of its own, so each Yosys run had a
+core. The largest Yosys run (``irz_scale``) peaked at 2.7 GB.
 
 Checks
 ~~~~~~
@@ -1971,28 +1970,23 @@ testbench passes Verilator ``--lint-only``.
 Results
 ~~~~~~~
 
-``make gate-test`` passes on the netlist of the table above, with the RTL as it stands after the
-reset stages, the boundary registers and the layout splits. The test ``spmv_hand_fp32_4x4`` ran
+``make gate-test`` passes on the netlist of the table above. The test ``spmv_hand_fp32_4x4`` ran
 4,000 cycles on the gates of every part and the RTL of the block array and printed ``PASS``, in
-123 s of simulation at about 33 cycles a second. The build of the test and its run took 365 s at a
-peak of 3.3 GB once the libraries were in place. The 18 part libraries were built one at a time
-(``GATE_JOBS=1``), most of them while other parts were still in synthesis, in 7,302 s together (9.0 GB on disk). The largest,
-``irz_scale``, took 1,505 s and 8.1 GB, the most that any step of the two checks needed, and
-``irz_accum`` took 921 s and 6.9 GB. The converter keeps its memory while the C++ of its library
-compiles. On the netlist of an earlier run, three parts (``irz_spmm_src``, ``irz_out_asm``,
+112 s of simulation at about 36 cycles a second. The build of the test and its run took 258 s once
+the libraries were in place. The 18 part libraries were built two at a time (``GATE_JOBS=2``) in
+2,640 s (9.0 GB on disk), and the whole target took 2,898 s. The largest library, ``irz_scale``,
+took 1,012 s and 8.1 GB, the most that any step of ``make gate-test`` needed, and ``irz_accum`` took
+622 s and 6.9 GB. On the netlist of an earlier run, three parts (``irz_spmm_src``, ``irz_out_asm``,
 ``irz_gemm_feed``) gave the same outputs cycle by cycle over 2,000 cycles of random inputs with
 resets as a Verilator build of the same netlists without libraries.
 
-``make gate-reset`` passes on the same netlist. The cone of the control outputs holds
-3,059,241 of the 5,202,603 cells, because data reaches the control outputs in this design: a zero
+``make gate-reset`` passes on the netlist of the table above. The cone of the control outputs holds
+3,061,975 of the 5,200,062 cells, because data reaches the control outputs in this design: a zero
 result changes the structure of a sparse output, and the contents of the accumulator's RAMs and of
 the block array's operands reach the valid signals of their outputs. Started from x with every
 input at zero, every control output was known at the end of reset and in each of the 32 cycles
 after it, and after reset they read 0 for ARVALID, AWVALID, WVALID, PREADY, PSLVERR and ``irq_o``
-and 1 for RREADY and BREADY. The steps of the target were run one after another with its own
-commands, each started once the machine had the memory free. The cone and its primitives took
-150 s and 4.0 GB, the word-level Verilog of the block array 62 s, and the Icarus compile and run
-440 s at a peak of 11.5 GB.
+and 1 for RREADY and BREADY. The target took 385 s, with a peak of 11.5 GB in Icarus.
 
 Two earlier forms of the cone did not compile in Icarus. With assignments for the cells, ``iverilog`` ran out
 of memory at 16 GB after 235 s. With primitives but one always block per flop, it held 9.8 GB and

@@ -15,28 +15,27 @@ Features not in this build
    * - ``make pnr``, ``make gate``
      - Not complete. The layout plan in doc/flow.rst holds 72 runs within the limit at
        ``IrzLayoutCfg``. Ten have been laid out and meet every check: the write port (with write
-       merging, at macro halos of 6 um), a command queue, the SpMV index buffer, the command check (at its second), the INT8
-       lanes of the block unit and of the vector unit, an operand delay step of the block unit, the value queue of the output assembler, the top's glue alone, and irz_spmm_src whole, routed up to M7, so that
-       it must run again up to M6 to serve as a block of the top. No parent has been laid out to the
-       end. The write engine around its two ports failed twice. The first attempt stopped in global
-       routing with congestion, under the earlier flow for parents. The second routed globally with
-       no overflow and +644.7 ps of setup slack at WC, its best figure, and was ended by the machine's
-       memory limit at 12.3 GB in detailed routing, beside another layout. A third attempt on two
-       threads is prepared and has not run. The command processor's first attempt routed globally
-       with no overflow and +416.9 ps of setup slack at WC, its best figure, and was stopped in
-       detailed routing at 19.7 GB, a tenth of the way through the first pass, because the machine
-       cannot hold it beside its other jobs. A parent's routing memory follows its core, so the
-       parents need a smaller core (halo or channels between blocks) before they can be routed
-       here. The output assembler's first run was stopped in global routing. The others have not
-       been run. The gate-level checks have not been run since write merging was added to the write
-       port. Before that change the netlist of the top at ``IrzTestCfg`` (5,202,603
-       cells without the block array, ``make gate``) passed the reset check in Icarus
-       (``make gate-reset``) and the top-level test ``spmv_hand_fp32_4x4`` in Verilator
-       (``make gate-test``). The reset check simulates only the
-       cone of the control outputs (3,059,241 cells), because Icarus cannot hold the whole netlist,
-       and needs a memory limit of 16 GB. The block array is RTL, not gates, in both checks, because
-       its four block units map to about 5.4 million cells. Only one top-level test runs on the
-       gates.
+       merging, at macro halos of 6 um), a command queue, the SpMV index buffer, the command check
+       (at its second), the INT8 lanes of the block unit and of the vector unit, an operand delay
+       step of the block unit, the value queue of the output assembler, the top's glue alone, and
+       irz_spmm_src whole, routed up to M7, so that it must run again up to M6 to serve as a block
+       of the top. No parent has been laid out to the end. The write engine around its two ports
+       failed twice. The first attempt stopped in global routing with congestion, under the earlier
+       flow for parents. The second routed globally with no overflow and +644.7 ps of setup slack at
+       WC, its best figure, and was ended by the machine's memory limit at 12.3 GB in detailed
+       routing, beside another layout. A third attempt on two threads is prepared and has not run.
+       The command processor's first attempt routed globally with no overflow and +416.9 ps of setup
+       slack at WC, its best figure, and was stopped in detailed routing at 19.7 GB, a tenth of the
+       way through the first pass, because the machine cannot hold it beside its other jobs. A
+       parent's routing memory follows its core, so the parents need a smaller core (halo or
+       channels between blocks) before they can be routed here. The output assembler's first run was
+       stopped in global routing. The others have not been run. The netlist of the top at
+       ``IrzTestCfg`` (5,200,062 cells without the block array, ``make gate``) passes the reset
+       check in Icarus (``make gate-reset``) and the top-level test ``spmv_hand_fp32_4x4`` in
+       Verilator (``make gate-test``). The reset check simulates only the cone of the control
+       outputs (3,061,975 cells), because Icarus cannot hold the whole netlist, and needs a memory
+       limit of 16 GB. The block array is RTL, not gates, in both checks, because its four block
+       units map to about 5.4 million cells. Only one top-level test runs on the gates.
    * - Parent runs with blocks that hold blocks
      - Every unit now fits the limit with its blocks. The run of the block array (25,852 cells,
        with its 16 group buffer slices, four issue stages and four block units as blocks) and the

@@ -209,17 +209,15 @@ here. The output assembler's first run was stopped in global routing with it. No
 laid out to the end. Earlier layouts of 17 submodule pieces at `IrzTestCfg`, which do not
 lay out their parents' logic, are listed in doc/flow.rst.
 
-`make gate` synthesizes the top at `IrzTestCfg` in parts (5,202,603 cells, 64 minutes with
-`GATE_SYNTH_JOBS=2`, 2.7 GB in the largest Yosys run), with the block array kept as RTL because its
+`make gate` synthesizes the top at `IrzTestCfg` in parts (5,200,062 cells, 19 minutes with
+`GATE_SYNTH_JOBS=3`, 2.7 GB in the largest Yosys run), with the block array kept as RTL because its
 four block units map to about 5.4 million cells, and runs two checks on the netlist with every
 standard cell replaced by its liberty function (dv/gate/cells.py). The reset check runs in Icarus on
-the cone of the control outputs, the 3,059,241 cells and the macros and black boxes that can reach
-them (dv/gate/cone.py), because Icarus cannot hold the whole netlist. Started from x with every input
-at zero, it passed on the RTL before write merging was added to the write port: every control output (ARVALID, RREADY, AWVALID, WVALID,
-BREADY, PREADY, PSLVERR, `irq_o`) is known at the end of reset and in each of the 32 cycles after it
-(`make gate-reset`, 11 minutes of steps, 11.5 GB in Icarus). The top-level test runs in Verilator
-(`make gate-test`) with each synthesized part built as a library of its own, because no Verilator
-run can hold the whole netlist on this machine. On the RTL before write merging the test
-`spmv_hand_fp32_4x4` passed on the gates (`make gate-test`, 18 part libraries built one at a time
-in 7,302 s, 8.1 GB in the largest, then 6 minutes to build and run the test). Neither check nor `make sta-top` has been run with write
-merging (doc/known_issues.rst).
+the cone of the control outputs, the 3,061,975 cells and the macros and black boxes that can reach
+them (dv/gate/cone.py), because Icarus cannot hold the whole netlist. Started from x with every
+input at zero, every control output (ARVALID, RREADY, AWVALID, WVALID, BREADY, PREADY, PSLVERR,
+`irq_o`) is known at the end of reset and in each of the 32 cycles after it (`make gate-reset`, 385
+s, 11.5 GB in Icarus). The top-level test runs in Verilator (`make gate-test`) with each synthesized
+part built as a library of its own, because no Verilator run can hold the whole netlist on this
+machine. The test `spmv_hand_fp32_4x4` passed on the gates (`make gate-test`, 18 part libraries
+built two at a time in 2,640 s, 8.1 GB in the largest, then 258 s to build and run the test).
